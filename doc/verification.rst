@@ -244,6 +244,68 @@ channel mask (binding at admission), TT ring flush on a commit (no case drops a 
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
 
+TT frames across a VL move; the block as synchronization master
+---------------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_tt_pcf.py``, make fragment ``dv/tb/tt_pcf.mk``. Model additions:
+
+* Commit with a TT VL whose class or mask changes [boundary sweep of a moved VL]: before the new
+  bank first stages (at the latest at the boundary), a frame of that VL not yet started on any
+  channel is rebound: to the new mask's rings if it stays TT, else released as RC of the new
+  bank at the boundary (its BAG state from there). Leftover copies of a frame started on some
+  channel are flushed and counted ``tt_flush``. VLs with the same class and mask keep [T5].
+* PCFs without a guard [PCF guard and RC jitter]: ``opt pcf_check`` follows every frame on the
+  pins; an IN's slot is ``ic_start + SM_DISPATCH`` of its cycle (time-base probe). With the line
+  free before the slot (lane pad and projection margin included) it must start at the slot
+  within the TT limit of its interface (16, 24 ns); behind a frame it must start at that
+  frame's end + IFG (plus pad and margin), and that frame must have started before the slot
+  (a due PCF goes ahead of any lower frame not yet started). The transparent clock minus
+  TX_DELAY must equal start − slot within the same limit.
+* The peer SMs and compression masters judge each IN of the block (from the third cycle after
+  integration): permanence point from their arrival and the transparent clock, against
+  ``ic × IC_DUR + EXPECTED_PIT`` of global time, within PRECISION.
+* Compression master (``peer cm``): one IN per SM of a cycle inside its window, memberships
+  ORed, the compressed permanence point the value, mean of two or median; its transparent
+  clock makes that point the permanence point at every receiver.
+* Permanence log: one resident PCF per channel and type until its permanence point; a newcomer
+  replaces it only if it wins, else it is not logged [S5].
+* ``opt host_sync``: in the sync roles host frame times count from an integration cycle start.
+
+================  ==========  ===============================================  ==============
+test              config      what                                             review
+================  ==========  ===============================================  ==============
+tb_tt_move        bench 10G   commit for cycle 9 (first traffic cycle 1):      T5, boundary
+                              VL 5 ch0 → ch1 and VL 6 TT (both channels) →     sweep of a
+                              RC (ch1, level 1); back for cycle 15. Before     moved VL
+                              each switch VL 5 is written once before its
+                              last old dispatch (leaves there only) and once
+                              after it (first new dispatch, other channel);
+                              VL 6 after its last TT dispatch (RC at the
+                              boundary). VL 7 (TT) and VL 8 (RC) unchanged.
+                              No loss, no copy; ``tt_flush`` 0
+tb_pcf_rc_jitter  flight 1G   SM, 20 us cycles, one peer SM on both channels   PCF guard and
+                              through switches of 800 and 1,100 ns; every      RC jitter
+                              200 us ten 1,518-byte RC frames (ten VLs, ch0)
+                              written 100 ns after the PCF slot: per-VL
+                              jitter within 40 + 10 × 12.304 = 163 us; at
+                              least 12 PCFs behind an RC frame with the wait
+                              in tc; synchronized within 40 ns
+tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    PCF guard,
+                  + 1G        channel (970 and 1,030 ns), a compression        S5, S8
+                              master per channel (3 us window), BE on ch0:
+                              MEASURED IN start error per interface and tc
+                              error; compressed INs back in the permanence
+                              log in permanence order; synchronized within
+                              40 ns
+================  ==========  ===============================================  ==============
+
+The flight configuration runs tb_pcf_rc_jitter because the bench's 256 cells cannot hold ten
+maximum frames beside the RX reservations: a writer held back by its pool makes the frames
+eligible late and hides the fault. The unit bench dv/unit/tt_sched follows the same PCF rule:
+no guard for PCF slots, a due PCF head goes ahead of lower frames, it waits only for a frame
+that started before its dispatch, and the wait is in its transparent clock (collected from the
+MAC stream, checked at the line start).
+
 Cover points
 ------------
 
@@ -256,9 +318,9 @@ per channel the frames seen per class and aborted. tb_rx_vl hits every receive v
 Not yet covered
 ---------------
 
-* Synchronization: SM role, startup (CS/CA), clique detection, compression masters at the top
-  level, PCFs in inverted order through two switches (covered in the model self-test only),
-  peer SM clocks with their own ppm.
+* Synchronization: SM startup (CS/CA; the SM tests integrate on a peer's IN), clique
+  detection, peer SM clocks with their own ppm. The SM role and compression masters are in
+  tb_pcf_rc_jitter and tb_sm_dispatch.
 * Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
   built in the RTL either), the commit landing on a TT dispatch and a rate change.
 * tt_late and tt_flush at the top level.
@@ -298,6 +360,6 @@ Model limits
 
 * Transaction level: no arbitration timing; RC checked against eligibility and a jitter bound,
   BE order only.
-* The compression master ORs memberships inside a fixed window and sends at its end; it does
-  not compute its own permanence.
+* The compression master ORs memberships inside a fixed window and sends at its end, with its
+  permanence point compressed from the INs' (no compression-function delay of its own).
 * Without the time-base probe the testbench assumes free-running cycles from local time 0.

@@ -146,6 +146,7 @@ typedef struct {
   int n;
   uint64_t id[KMM_TT_RING];
   uint64_t t_adm[KMM_TT_RING];
+  int qmask[KMM_TT_RING];           /* channels the frame was queued on at admission */
   kmm_frame_t f[KMM_TT_RING];
 } kmm_ring_t;
 
@@ -202,6 +203,7 @@ typedef struct {
   uint64_t switch_t, trans_until;
   uint32_t transition;
   kmm_cfg_t *pend_cfg, *old_cfg;
+  int rebound;                      /* the pending commit's moved TT VLs are rebound */
 } kmm_es_t;
 
 /* frame helpers */
@@ -282,6 +284,13 @@ typedef struct {
   int vl, cls, sn, len;
   uint32_t echo_delay;
   uint64_t rx_count;
+  /* compression master: the INs of one integration cycle collected until cm_close */
+  int cm_n;
+  uint32_t cm_ic;
+  uint64_t cm_close;
+  int64_t cm_perm_x16[KMM_NET_MAX_PEER];
+  uint64_t cm_src[KMM_NET_MAX_PEER];
+  uint64_t cm_sent;
 } kmm_peer_t;
 
 typedef struct {
@@ -297,6 +306,11 @@ typedef struct {
   int nev;
   kmm_net_ev_t *ev;                 /* pending deliveries, sorted by t */
   uint64_t delivered_to_es, forwarded;
+  /* the peers' schedule: INs with permanence at ic x ic_dur + expected_pit (global ns) */
+  uint32_t ic_dur, max_tx_delay, expected_pit, precision;
+  int es_pcf_check;                 /* judge the block's INs at the SM and CM peers */
+  uint64_t es_pcf_n, es_pcf_out;    /* judged, out of schedule */
+  double es_pcf_dev_max;            /* ns */
 } kmm_net_t;
 
 void kmm_net_init(kmm_net_t *n, int num_ch, uint32_t ct_marker, uint16_t pcf_vl_id, uint8_t domain);

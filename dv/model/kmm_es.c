@@ -171,6 +171,8 @@ void kmm_es_reset(kmm_es_t *es) {
 }
 
 /* ---------------------------------------------------------------- bank commit */
+static int ch_mask_all(const kmm_es_t *es) { return (1 << es->cfg.num_ch) - 1; }
+
 void kmm_es_commit(kmm_es_t *es, const kmm_cfg_t *next, int64_t cc) {
   if (!es->pend_cfg) es->pend_cfg = (kmm_cfg_t *)malloc(sizeof(kmm_cfg_t));
   *es->pend_cfg = *next;
@@ -178,6 +180,7 @@ void kmm_es_commit(kmm_es_t *es, const kmm_cfg_t *next, int64_t cc) {
   es->pend_cfg->ch_en = es->cfg.ch_en;
   es->pend_cc = cc;
   es->pend = 1;
+  es->rebound = 0;
 }
 
 const kmm_cfg_t *kmm_es_cfg_for_cc(const kmm_es_t *es, int64_t cc) {
@@ -186,12 +189,119 @@ const kmm_cfg_t *kmm_es_cfg_for_cc(const kmm_es_t *es, int64_t cc) {
   return &es->cfg;
 }
 
+static void ring_remove(kmm_ring_t *r, int k) {
+  for (int i = k + 1; i < r->n; i++) {
+    r->f[i - 1] = r->f[i];
+    r->id[i - 1] = r->id[i];
+    r->t_adm[i - 1] = r->t_adm[i];
+    r->qmask[i - 1] = r->qmask[i];
+  }
+  r->n--;
+}
+
+/* insert in admission order: a moved frame may be older than frames already on the channel */
+static void ring_insert(kmm_ring_t *r, uint64_t id, uint64_t t_adm, int qmask,
+                        const kmm_frame_t *f) {
+  int k = r->n;
+  while (k > 0 && r->id[k - 1] > id) k--;
+  for (int i = r->n; i > k; i--) {
+    r->f[i] = r->f[i - 1];
+    r->id[i] = r->id[i - 1];
+    r->t_adm[i] = r->t_adm[i - 1];
+    r->qmask[i] = r->qmask[i - 1];
+  }
+  r->f[k] = *f;
+  r->id[k] = id;
+  r->t_adm[k] = t_adm;
+  r->qmask[k] = qmask;
+  r->n++;
+}
+
+static kmm_txexp_t *new_txexp(int cls, int vl, int ch, int sn, uint64_t id, const kmm_frame_t *f);
+
+/* A TT VL whose class or channel mask the new bank changes: a frame not yet started on any
+ * channel is rebound to the new class and mask (TT: the new mask's rings; RC: released under
+ * the new priority and mask at the boundary); leftover copies of a frame already started on
+ * some channel are flushed and counted. Runs before the new bank first stages. */
+static void rebind_moved(kmm_es_t *es, const kmm_cfg_t *old, const kmm_cfg_t *nw,
+                         uint64_t boundary) {
+  int all = ch_mask_all(es) & es->cfg.ch_en;
+  for (int v = 0; v < old->num_vl; v++) {
+    const kmm_vl_t *a = &old->vl[v], *b = &nw->vl[v];
+    if (!a->valid || a->cls != KMM_CLS_TT) continue;
+    int new_mask = b->mask & all;
+    if (b->valid && b->cls == KMM_CLS_TT && (a->mask & all) == new_mask) continue;
+    struct {
+      uint64_t id, t_adm;
+      int qmask, held;
+      kmm_frame_t f;
+    } fr[KMM_MAX_CH * KMM_TT_RING];
+    int n = 0;
+    for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+      kmm_ring_t *r = &es->ring[ch][v];
+      for (int k = 0; k < r->n; k++) {
+        int j = 0;
+        while (j < n && fr[j].id != r->id[k]) j++;
+        if (j == n) {
+          fr[n].id = r->id[k];
+          fr[n].t_adm = r->t_adm[k];
+          fr[n].qmask = r->qmask[k];
+          fr[n].held = 0;
+          fr[n].f = r->f[k];
+          n++;
+        }
+        fr[j].held |= 1 << ch;
+      }
+      r->n = 0;
+    }
+    for (int j = 0; j < n; j++) {
+      int started = (fr[j].qmask & ~fr[j].held) != 0;
+      if (started || !b->valid || !b->tx_en || (b->cls != KMM_CLS_TT && b->cls != KMM_CLS_RC)) {
+        for (int ch = 0; ch < es->cfg.num_ch; ch++)
+          if (fr[j].held >> ch & 1) es->pc[ch][KMM_PC_TT_FLUSH]++;
+        continue;
+      }
+      if (b->cls == KMM_CLS_TT) {
+        int q = 0;
+        for (int ch = 0; ch < es->cfg.num_ch; ch++)
+          if ((new_mask >> ch & 1) && es->ring[ch][v].n < KMM_TT_RING) q |= 1 << ch;
+        for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+          if (!(new_mask >> ch & 1)) continue;
+          if (!(q >> ch & 1)) {
+            es->pc[ch][KMM_PC_Q_DROP]++;
+            continue;
+          }
+          ring_insert(&es->ring[ch][v], fr[j].id, fr[j].t_adm, q, &fr[j].f);
+        }
+      } else {
+        uint64_t elig = boundary;
+        if (es->rc_elig_valid[v] && es->rc_elig[v] + b->bag > elig) elig = es->rc_elig[v] + b->bag;
+        es->rc_elig[v] = elig;
+        es->rc_elig_valid[v] = 1;
+        int sn = fr[j].f.b[fr[j].f.len - 5];
+        for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+          if (!(new_mask >> ch & 1)) continue;
+          kmm_txexp_t *x = new_txexp(KMM_CLS_RC, v, ch, sn, fr[j].id, &fr[j].f);
+          x->t_min = elig;
+          x->t_max = elig + es->rc_jitter_max;
+          kmm_txq_push(&es->rc_exp[ch][v], x);
+        }
+      }
+      if (es->verbose)
+        printf("kmm: VL %d frame %llu rebound to class %d mask %d\n", v,
+               (unsigned long long)fr[j].id, b->cls, new_mask);
+    }
+  }
+}
+
 /* At the target cycle's start every table and rate switches; TT ring entries of a VL that a
  * channel no longer dispatches are flushed and counted [T5]. */
 void kmm_es_commit_apply(kmm_es_t *es, uint64_t now) {
   if (!es->pend || !es->cc_known) return;
   uint64_t start = kmm_cc_start(es, es->pend_cc);
   if (now < start) return;
+  if (!es->rebound) rebind_moved(es, &es->cfg, es->pend_cfg, start);
+  es->rebound = 0;
   if (!es->old_cfg) es->old_cfg = (kmm_cfg_t *)malloc(sizeof(kmm_cfg_t));
   *es->old_cfg = es->cfg;
   int en = es->cfg.en, ch_en = es->cfg.ch_en;
@@ -225,8 +335,6 @@ int64_t kmm_cc_index(const kmm_es_t *es, uint64_t t) {
   if (t < es->cc_origin) return -1;
   return (int64_t)((t - es->cc_origin) / kmm_cc_dur(es));
 }
-
-static int ch_mask_all(const kmm_es_t *es) { return (1 << es->cfg.num_ch) - 1; }
 
 /* ---------------------------------------------------------------- transmit */
 static kmm_txexp_t *new_txexp(int cls, int vl, int ch, int sn, uint64_t id, const kmm_frame_t *f) {
@@ -265,6 +373,10 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
           stop = 1;
           break;
         }
+        if (es->pend && n >= es->pend_cc && !es->rebound) {
+          rebind_moved(es, &es->cfg, es->pend_cfg, kmm_cc_start(es, es->pend_cc));
+          es->rebound = 1;
+        }
         int vl = tc->disp[ch][i].vl;
         kmm_ring_t *r = &es->ring[ch][vl];
         if (r->n > 0 && r->t_adm[0] <= d - c->lead) {
@@ -272,12 +384,7 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
                                      &r->f[0]);
           e->t_min = e->t_max = d;
           kmm_txq_push(&es->tt_exp[ch], e);
-          for (int k = 1; k < r->n; k++) {
-            r->f[k - 1] = r->f[k];
-            r->id[k - 1] = r->id[k];
-            r->t_adm[k - 1] = r->t_adm[k];
-          }
-          r->n--;
+          ring_remove(r, 0);
         } else {
           es->pc[ch][KMM_PC_TT_EMPTY]++;
         }
@@ -359,16 +466,23 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
       kmm_txq_push(&es->rc_exp[ch][vl], x);
     }
   } else if (cls == KMM_CLS_TT) {
+    // after the pending commit's rebind a moved VL binds to its new mask
+    if (es->pend && es->rebound && es->pend_cfg->vl[vl].cls == KMM_CLS_TT)
+      mask = es->pend_cfg->vl[vl].mask & ch_mask_all(es) & c->ch_en;
+    int q = 0;
+    for (int ch = 0; ch < c->num_ch; ch++)
+      if ((mask >> ch & 1) && es->ring[ch][vl].n < KMM_TT_RING) q |= 1 << ch;
     for (int ch = 0; ch < c->num_ch; ch++) {
       if (!(mask >> ch & 1)) continue;
       kmm_ring_t *r = &es->ring[ch][vl];
-      if (r->n >= KMM_TT_RING) {  // full ring drops for this channel only [T9]
+      if (!(q >> ch & 1)) {  // full ring drops for this channel only [T9]
         es->pc[ch][KMM_PC_Q_DROP]++;
         continue;
       }
       r->f[r->n] = f;
       r->id[r->n] = id;
       r->t_adm[r->n] = t;
+      r->qmask[r->n] = q;
       r->n++;
     }
   } else {

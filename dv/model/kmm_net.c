@@ -98,8 +98,53 @@ static uint64_t local_to_global(const kmm_peer_t *p, uint64_t local) {
   return (uint64_t)((double)((int64_t)local - p->offset_ns) / (1.0 + p->ppm * 1e-6));
 }
 
+static uint64_t src_of(const kmm_frame_t *f) {
+  uint64_t mac = 0;
+  for (int i = 0; i < 6; i++) mac = mac << 8 | f->b[6 + i];
+  return mac;
+}
+
+/* permanence point at a peer (its own clock is global time): SOF at its port, the transparent
+ * clock covering everything up to its link */
+static int64_t peer_perm_x16(const kmm_net_t *n, const kmm_net_ev_t *e, const kmm_pcf_t *q) {
+  int64_t t_x16 = (int64_t)(e->t - n->link_delay[e->ch]) << 16;
+  return t_x16 + ((int64_t)n->max_tx_delay << 16) - (int64_t)q->tc;
+}
+
+/* an IN of the block, judged as a peer SM or CM of the same schedule would */
+static void judge_es_pcf(kmm_net_t *n, const kmm_net_ev_t *e, const kmm_pcf_t *q) {
+  if (!n->es_pcf_check || e->src != -1 || q->type != KMM_PCF_IN) return;
+  int64_t want_x16 = ((int64_t)q->ic * n->ic_dur + n->expected_pit) << 16;
+  double dev = (double)(peer_perm_x16(n, e, q) - want_x16) / 65536.0;
+  double mag = dev < 0 ? -dev : dev;
+  n->es_pcf_n++;
+  if (mag > n->es_pcf_dev_max) n->es_pcf_dev_max = mag;
+  if (q->tc > ((uint64_t)n->max_tx_delay << 16)) {  // refused at the peers [S10]
+    n->es_pcf_out++;
+    if (n->es_pcf_out <= 8)
+      printf("kmm_net: the block's IN of cycle %u on ch%d is refused at the peers: tc %.1f ns "
+             "past MAX_TX_DELAY\n", q->ic, e->ch, (double)q->tc / 65536.0);
+  } else if (mag > (double)n->precision) {
+    n->es_pcf_out++;
+    if (n->es_pcf_out <= 8)
+      printf("kmm_net: the block's IN of cycle %u on ch%d is out of schedule at the peers: "
+             "permanence %.1f ns from %lld ns\n", q->ic, e->ch, dev, (long long)(want_x16 >> 16));
+  }
+}
+
+static int cmp_i64(const void *a, const void *b) {
+  int64_t x = *(const int64_t *)a, y = *(const int64_t *)b;
+  return x < y ? -1 : x > y;
+}
+
 static void peer_receive(kmm_net_t *n, kmm_peer_t *p, int self, const kmm_net_ev_t *e) {
   p->rx_count++;
+  if (p->kind == KMM_PEER_SM || p->kind == KMM_PEER_CM) {
+    kmm_pcf_t q;
+    if (kmm_pcf_is_pcf_dest(&e->f, n->ct_marker, n->pcf_vl_id) && kmm_pcf_parse(&e->f, &q) &&
+        q.domain == n->domain)
+      judge_es_pcf(n, e, &q);
+  }
   if (p->kind == KMM_PEER_ECHO) {
     uint64_t dest = kmm_dest(&e->f);
     if (dest != p->mac && dest != 0xFFFFFFFFFFFFull) return;
@@ -113,16 +158,46 @@ static void peer_receive(kmm_net_t *n, kmm_peer_t *p, int self, const kmm_net_ev
     kmm_net_peer_send(n, self, e->ch, &r, t, 0);
   } else if (p->kind == KMM_PEER_CM) {
     kmm_pcf_t q;
-    if (!kmm_pcf_parse(&e->f, &q) || q.type != KMM_PCF_IN) return;
-    // compression: the first IN of a cycle opens a window of 'period' ns; every IN inside it
-    // ORs its membership into one compressed IN sent at the window end
-    if (p->next == 0 || e->t > p->next) {
-      p->next = e->t + p->period;
+    if (!kmm_pcf_is_pcf_dest(&e->f, n->ct_marker, n->pcf_vl_id) || !kmm_pcf_parse(&e->f, &q) ||
+        q.type != KMM_PCF_IN || q.domain != n->domain || !kmm_fcs_ok(&e->f) ||
+        q.tc > ((uint64_t)n->max_tx_delay << 16))
+      return;
+    // compression: the first IN of a cycle opens a window of 'period' ns; each SM counts once
+    // (its first copy), memberships are ORed and the permanence points compressed
+    if (p->cm_n == 0 || q.ic != p->cm_ic) {
+      if (p->cm_n && e->t < p->cm_close) return;  // another cycle's IN inside the window
+      p->cm_n = 0;
+      p->cm_ic = q.ic;
+      p->cm_close = e->t + p->period;
       p->membership = 0;
-      p->sn = (int)q.ic;
     }
+    uint64_t src = src_of(&e->f);
+    for (int i = 0; i < p->cm_n; i++)
+      if (p->cm_src[i] == src) return;
+    if (e->t > p->cm_close || p->cm_n >= KMM_NET_MAX_PEER) return;
+    p->cm_src[p->cm_n] = src;
+    p->cm_perm_x16[p->cm_n++] = peer_perm_x16(n, e, &q);
     p->membership |= q.membership;
   }
+}
+
+/* The compressed IN leaves at the window close; its transparent clock makes its permanence
+ * point at every receiver the compressed one: one value, the mean of two, else the median. */
+static void cm_send(kmm_net_t *n, int k, kmm_peer_t *p) {
+  int64_t v[KMM_NET_MAX_PEER];
+  memcpy(v, p->cm_perm_x16, sizeof(v[0]) * (size_t)p->cm_n);
+  qsort(v, (size_t)p->cm_n, sizeof(v[0]), cmp_i64);
+  int64_t perm = p->cm_n == 2 ? (v[0] + v[1]) / 2 : v[p->cm_n / 2];
+  int64_t tc = ((int64_t)p->cm_close << 16) + ((int64_t)n->max_tx_delay << 16) - perm;
+  if (tc < 0) tc = 0;  // the window closed after the compressed point: sent late, as is
+  kmm_pcf_t c = {.ic = p->cm_ic, .membership = p->membership, .prio = p->prio,
+                 .domain = n->domain, .type = KMM_PCF_IN, .tc = (uint64_t)tc};
+  kmm_frame_t f;
+  kmm_pcf_build(&f, n->ct_marker, n->pcf_vl_id, p->mac, &c);
+  for (int ch = 0; ch < n->num_ch; ch++)
+    if (p->ch_mask >> ch & 1) kmm_net_peer_send(n, k, ch, &f, p->cm_close, 0);
+  p->cm_sent++;
+  p->cm_n = 0;
 }
 
 void kmm_net_run(kmm_net_t *n, uint64_t now) {
@@ -142,15 +217,7 @@ void kmm_net_run(kmm_net_t *n, uint64_t now) {
   for (int k = 0; k < n->npeer; k++) {
     kmm_peer_t *p = &n->peer[k];
     if (p->kind == KMM_PEER_CM) {
-      if (p->next && now >= p->next && p->membership) {
-        kmm_pcf_t c = {.ic = (uint32_t)p->sn, .membership = p->membership, .prio = p->prio,
-                       .domain = n->domain, .type = KMM_PCF_IN, .tc = 0};
-        kmm_frame_t f;
-        kmm_pcf_build(&f, n->ct_marker, n->pcf_vl_id, p->mac, &c);
-        for (int ch = 0; ch < n->num_ch; ch++)
-          if (p->ch_mask >> ch & 1) kmm_net_peer_send(n, k, ch, &f, p->next, 0);
-        p->membership = 0;
-      }
+      if (p->cm_n && now >= p->cm_close) cm_send(n, k, p);
       continue;
     }
     if (p->period == 0) continue;

@@ -182,6 +182,10 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.net.pcf_vl_id = tb.cfg.pcf_vl_id;
   tb.net.domain = tb.cfg.sync_domain;
   for (int ch = 0; ch < num_ch; ch++) tb.net.rate[ch] = tb.cfg.rate[ch];
+  tb.net.ic_dur = tb.cfg.ic_dur;
+  tb.net.max_tx_delay = tb.cfg.max_tx_delay;
+  tb.net.expected_pit = tb.cfg.expected_pit;
+  tb.net.precision = tb.cfg.precision;
   qsort(tb.host, (size_t)tb.nhost, sizeof(tb.host[0]), cmp_host);
   qsort(tb.netf, (size_t)tb.nnet, sizeof(tb.netf[0]), cmp_net);
   kmm_cfg_t run = tb.cfg;
@@ -279,6 +283,15 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb.now_sim = sim_ns;
   tb.now_dut = dut_ns;
   if (tb.cfg.role != KMM_ROLE_FREE) sync_measure(sim_ns, dut_ns, ic_valid, (unsigned)ic_num, ic_start);
+  tb_pcfchk_tick(ic_valid, (uint32_t)ic_num, (double)ic_start);
+  if (tb.host_sync && !tb.host_synced && ic_valid && tb.sync_first_ic >= 0 &&
+      (int64_t)ic_num - tb.sync_first_ic >= tb.host_sync) {
+    // host stimulus times count from the start of the next integration cycle
+    tb.t0 = (uint64_t)ic_start + tb.cfg.ic_dur;
+    tb.host_synced = 1;
+    printf("tb: host stimulus from cycle %d at %llu ns (local)\n", ic_num + 1,
+           (unsigned long long)tb.t0);
+  }
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
@@ -388,7 +401,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
 
 /* ---------------------------------------------------------------- host streams */
 int km_tb_host_tx_poll(int cls, int *channel, int *len) {
-  if (tb.phase != TB_P_RUN) return 0;
+  if (tb.phase != TB_P_RUN || (tb.host_sync && !tb.host_synced)) return 0;
   int idx = tb.host_next[cls];
   while (idx < tb.nhost && tb.host[idx].cls != cls) idx++;
   tb.host_next[cls] = idx;
@@ -440,6 +453,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
     tb_error("frame sent on ch%d before the block was enabled", ch);
     return;
   }
+  tb_pcfchk_tx(ch, rate, &f, sof_dut, err);
   tb_sb_tx(ch, rate, &f, sof_dut, err);
   if (!err) kmm_net_from_es(&tb.net, ch, &f, (uint64_t)sof_sim);
 }
@@ -486,6 +500,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sb_final();
   tb_txchk_final();
   tb_commit_final();
+  tb_pcfchk_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

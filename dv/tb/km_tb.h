@@ -65,7 +65,7 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
 typedef struct {                    /* an accepted PCF as the model sees it */
   int64_t perm_x16;
   double sfd;
-  int ch, type;
+  int ch, type, prio;
   uint32_t ic, membership;
 } tb_pcf_seen_t;
 
@@ -160,6 +160,7 @@ typedef struct {
   double sync_err_max, sync_err_sum;
   uint64_t sync_samples;
   int sync_ic_last, sync_steps_back, sync_trace;
+  int host_sync, host_synced;       /* opt host_sync n: host frames from an IC start n ICs in */
   double sync_last_time;
   /* phase */
   int phase;
@@ -215,6 +216,10 @@ void tb_txchk_be(int ch, double sof, const kmm_frame_t *f);
 void tb_txchk_rc(int ch, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
 int tb_txchk_tt_shuffle_ok(int ch, int vl, uint64_t dispatch, double d, int rate);
 int tb_txchk_be_may_drop(int ch, const kmm_txexp_t *m);
+int tb_pcfchk_opt(const char *name, uint64_t v);  /* 1: a PCF-check option */
+void tb_pcfchk_tick(int ic_valid, uint32_t ic_num, double ic_start);
+void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err);
+void tb_pcfchk_final(void);
 
 #ifdef __cplusplus
 }

@@ -59,6 +59,7 @@ static void set_reg(kmm_cfg_t *c, const char *name, const char *val) {
   else if (!strcmp(base, "role")) c->role = (int)v;
   else if (!strcmp(base, "sync_domain")) c->sync_domain = (uint8_t)v;
   else if (!strcmp(base, "sync_priority")) c->sync_priority = (uint8_t)v;
+  else if (!strcmp(base, "own_membership")) c->own_membership = (uint32_t)v;
   else if (!strcmp(base, "ic_dur")) c->ic_dur = (uint32_t)v;
   else if (!strcmp(base, "max_tx_delay")) c->max_tx_delay = (uint32_t)v;
   else if (!strcmp(base, "precision")) c->precision = (uint32_t)v;
@@ -286,6 +287,14 @@ int tb_load_case(const char *path) {
       if (!strcmp(a, "echo")) {
         p.kind = KMM_PEER_ECHO;
         p.echo_delay = (uint32_t)strtoul(d, NULL, 0);
+      } else if (!strcmp(a, "cm")) {
+        // peer cm <mask> <mac> <window ns> <priority>: compresses the INs of each cycle
+        unsigned long long window = 0;
+        unsigned prio = 0;
+        sscanf(line, "%*s %*s %*s %*s %llu %u", &window, &prio);
+        p.kind = KMM_PEER_CM;
+        p.period = window;
+        p.prio = (uint8_t)prio;
       } else if (!strcmp(a, "sm")) {
         // peer sm <mask> <mac> <membership> <priority> <dispatch offset> [ppm]
         unsigned membership = 0, prio = 0;
@@ -340,7 +349,9 @@ int tb_load_case(const char *path) {
       } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
-      else tb_error("case: unknown option %s", a);
+      else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
+      else if (tb_pcfchk_opt(a, v)) {
+      } else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);
     }

@@ -174,15 +174,29 @@ void tb_pcf_seen(int ch, int rate, const kmm_frame_t *f, double sfd_dut) {
   tb_commit_state_t *cm = &tb.cm;
   kmm_pcf_t p;
   if (!cm->perm_log_check || !kmm_pcf_parse(f, &p)) return;
+  int64_t perm = kmm_permanence_x16(&tb.es.cfg, ch, rate, (uint64_t)llround(sfd_dut), p.tc);
+  // the permanence queue holds one PCF per channel and type until its permanence point: a
+  // newcomer replaces it only if it wins (IN: higher sync priority; CS, CA: earlier), else it
+  // is dropped [S5]
+  for (int k = 0; k < cm->npcf; k++) {
+    const tb_pcf_seen_t *r = &cm->pcf[k];
+    if (r->ch != ch || r->type != p.type || r->perm_x16 <= (int64_t)llround(sfd_dut) * 65536) continue;
+    int wins = p.type == KMM_PCF_IN ? p.prio > r->prio : perm < r->perm_x16;
+    if (!wins) return;
+    memmove(&cm->pcf[k], &cm->pcf[k + 1], sizeof(cm->pcf[0]) * (size_t)(cm->npcf - k - 1));
+    cm->npcf--;
+    break;
+  }
   if (cm->npcf >= TB_MAX_PCF) {  // keep the newest: the log shows the last 16
     memmove(&cm->pcf[0], &cm->pcf[1], sizeof(cm->pcf[0]) * (TB_MAX_PCF - 1));
     cm->npcf--;
   }
   tb_pcf_seen_t *s = &cm->pcf[cm->npcf++];
-  s->perm_x16 = kmm_permanence_x16(&tb.es.cfg, ch, rate, (uint64_t)llround(sfd_dut), p.tc);
+  s->perm_x16 = perm;
   s->sfd = sfd_dut;
   s->ch = ch;
   s->type = p.type;
+  s->prio = p.prio;
   s->ic = p.ic;
   s->membership = p.membership;
 }

@@ -9,6 +9,8 @@ module tb_tt_sched;
   localparam int QI_BE = 4;
   localparam km_ns_t START_NS = 64'h0000_00FF_FFFD_0000;  // phase 1 crosses 2^40 ns
   localparam longint TOL_PS = 2000;  // one core cycle
+  localparam int PCF_TC_BYTE = 30;  // transparent clock: payload bytes 16-23
+  localparam longint PCF_TC_TOL_PS = 4000;  // launch on a core cycle, wait counted in ns
   localparam longint STABLE_PS = 40000;  // a state the scheduler could have seen
   localparam longint PRIO_MARGIN_PS = 150000;  // priority check: fits with this to spare
   localparam longint PRIO_STABLE_PS = 100000;  // priority check: a head this old was seen
@@ -130,25 +132,27 @@ module tb_tt_sched;
   endclass
 
   class tb_tx;  // one frame through the MAC onto the line
-    int       id;
-    tb_frame  f;
-    tb_lstart ls;
-    km_rate_e rate;
-    bit       held;
-    longint   dec_ps;
-    bit       rel_known;
-    longint   rel_ps;
-    longint   step_ps;
-    bit       started;
-    longint   start_ps;
-    bit       ended;
-    longint   end_ps;
-    bit       aborted;
-    bit       tail_pushed;
-    bit       underrun;
-    int       bytes_in;
+    int              id;
+    tb_frame         f;
+    tb_lstart        ls;
+    km_rate_e        rate;
+    bit              held;
+    longint          dec_ps;
+    bit              rel_known;
+    longint          rel_ps;
+    longint          step_ps;
+    bit              started;
+    longint          start_ps;
+    bit              ended;
+    longint          end_ps;
+    bit              aborted;
+    bit              tail_pushed;
+    bit              underrun;
+    int              bytes_in;
+    logic     [63:0] pcf_tc;  // transparent clock as the scheduler sent it
     function new(int id_i);
       id = id_i;
+      pcf_tc = '0;
       rel_known = 0;
       started = 0;
       ended = 0;
@@ -428,6 +432,8 @@ module tb_tt_sched;
   int cov_held_on_time[NUM_RATE];
   longint max_start_err_ps[NUM_RATE];
   int cov_pcf = 0;
+  int cov_pcf_wait = 0;  // PCFs that waited for a lower frame on the line
+  longint max_pcf_tc_err_ps = 0;
   int cov_cs = 0;
   int cov_abort = 0;
   int cov_restart = 0;
@@ -798,7 +804,7 @@ module tb_tt_sched;
           insts[i].d_ps < g)
       g = insts[i].d_ps;
     foreach (held_list[i])
-    if (!held_list[i].pushed && (held_list[i].is_pcf || held_list[i].mode == KM_TTM_RESERVE) &&
+    if (!held_list[i].pushed && !held_list[i].is_pcf && held_list[i].mode == KM_TTM_RESERVE &&
           held_list[i].disp_ps < g)
       g = held_list[i].disp_ps;
     return g;
@@ -888,18 +894,18 @@ module tb_tt_sched;
     return 0;
   endfunction
 
-  // earliest dispatch a lower frame must end before: RESERVE and PCF, any mode for a restart;
-  // every entry the walk may see (held, pending, slots offered, entries not known to miss)
+  // earliest dispatch a lower frame must end before: RESERVE, any TT mode for a restart; every
+  // entry the walk may see (held, pending, entries not known to miss). PCFs have no guard: they
+  // wait for the frame on the line and carry the wait in their transparent clock.
   function automatic longint guard_all(bit restarted, longint t);
     longint g = 64'h7fff_ffff_ffff_ffff;
     foreach (insts[i])
     if ((restarted || insts[i].mode == KM_TTM_RESERVE) && insts[i].d_ps > t && insts[i].result != 2)
       g = (insts[i].d_ps < g) ? insts[i].d_ps : g;
     foreach (held_list[i])
-    if (!held_list[i].pushed &&
-        (restarted || held_list[i].is_pcf || held_list[i].mode == KM_TTM_RESERVE))
+    if (!held_list[i].pushed && !held_list[i].is_pcf &&
+        (restarted || held_list[i].mode == KM_TTM_RESERVE))
       g = (held_list[i].disp_ps < g) ? held_list[i].disp_ps : g;
-    foreach (slot_pending[i]) g = (slot_pending[i].disp_ps < g) ? slot_pending[i].disp_ps : g;
     return g;
   endfunction
 
@@ -929,15 +935,15 @@ module tb_tt_sched;
     return 1;
   endfunction
 
-  // held frames start only when due: projected start + margin >= dispatch, or for RESERVE and
-  // PCF once no minimum frame fits before them; checked on the upper bound of the projection
+  // held frames start only when due: projected start + margin >= dispatch, or for RESERVE once
+  // no minimum frame fits before them; checked on the upper bound of the projection
   task automatic held_due_check(tb_frame f, longint t);
     km_rate_e r = host_rate;
     longint   s = start_up(r);
     longint   ahead = f.disp_ps - t;
     bit       due;
     due = s + due_margin_ps(r) + EARLY_TOL_PS >= f.disp_ps;
-    if (f.is_pcf || f.mode == KM_TTM_RESERVE)
+    if (!f.is_pcf && f.mode == KM_TTM_RESERVE)
       due = due || (s + dur_hi_ps(r, 0) + lane_pad_ps(r) + EARLY_TOL_PS > f.disp_ps);
     cov_pushes_checked++;
     if (ahead > max_push_lead_ps[int'(r)]) max_push_lead_ps[int'(r)] = ahead;
@@ -980,14 +986,22 @@ module tb_tt_sched;
     if (qi == QI_BE && hist_all(paused_hist, t - 8000, t))
       fail($sformatf("BE frame (cell %0d) started while paused", f.head));
     h = held_head(t);
-    // a SHUFFLE or PREEMPT head goes ahead of lower frames once due; reported once per frame
-    if (h != null && !h.is_pcf && h.mode != KM_TTM_RESERVE && !tt_pending_before(h.disp_ps)) begin
+    // a PCF, SHUFFLE or PREEMPT head goes ahead of lower frames once due; reported once per frame
+    if (h != null && (h.is_pcf || h.mode != KM_TTM_RESERVE) && !tt_pending_before(h.disp_ps)) begin
       s = start_lo(r);
       if (s + due_margin_ps(r) >= h.disp_ps + DUE_TOL_PS) begin
         if (!h.due_flagged)
           fail({
                $sformatf("lower frame of queue %0d started while ", qi),
-               $sformatf("a %s held frame for %s was due ", h.mode.name(), t_str(h.disp_ps)),
+               $sformatf(
+                   "a %s held frame for %s was due ",
+                   pick(
+                       h.is_pcf, "PCF", h.mode.name()
+                   ),
+                   t_str(
+                       h.disp_ps
+                   )
+               ),
                $sformatf("(projected start at least %s)", t_str(s))
                });
         h.due_flagged = 1;
@@ -1426,7 +1440,9 @@ module tb_tt_sched;
         fail($sformatf("frame cell %0d longer than its %0d bytes", tx.f.head, tx.f.len));
         break;
       end
-      if (v != tx.f.data[tx.bytes_in]) begin
+      if (tx.f.is_pcf && tx.bytes_in >= PCF_TC_BYTE && tx.bytes_in < PCF_TC_BYTE + 8) begin
+        tx.pcf_tc = {tx.pcf_tc[55:0], v};  // checked at the line start against the wait
+      end else if (v != tx.f.data[tx.bytes_in]) begin
         string what = pick(tx.f.is_pcf, "PCF", "frame");
         fail($sformatf(
              "%s byte %0d is %02x, expected %02x", what, tx.bytes_in, v, tx.f.data[tx.bytes_in]));
@@ -1436,6 +1452,8 @@ module tb_tt_sched;
     end
     if (b.eop) begin
       int pad = (tx.bytes_in < MIN_PADDED) ? MIN_PADDED - tx.bytes_in : 0;
+      // the line may start before the MAC has the transparent clock bytes
+      if (tx.f.is_pcf && tx.started && tx.held) pcf_tc_check(tx, tx.start_ps);
       if (tx.bytes_in != tx.f.len)
         fail($sformatf(
              "frame cell %0d ended after %0d of %0d bytes", tx.f.head, tx.bytes_in, tx.f.len));
@@ -1535,7 +1553,7 @@ module tb_tt_sched;
       tb_lstart ls = lower_starts[i];
       bit guard;
       if (ls.dec_ps >= f.push_ps || ls.aborted || ls.uncertain) continue;
-      guard = f.is_pcf || f.mode == KM_TTM_RESERVE || ls.restarted;
+      guard = !f.is_pcf && (f.mode == KM_TTM_RESERVE || ls.restarted);
       if (!guard) continue;
       if (f.is_pcf && ls.dec_ps <= f.accept_ps) continue;
       if (ls.proj_free_ps <= f.disp_ps &&
@@ -1556,6 +1574,22 @@ module tb_tt_sched;
     end
   endtask
 
+  // the wait from the slot's dispatch time to the line start is added to its transparent clock
+  task automatic pcf_tc_check(tb_tx tx, longint ts);
+    longint wait_ps = lmax(ts - tx.f.disp_ps, 0);
+    longint added = longint'(tx.pcf_tc - tx.f.fields.tc);  // ns x 2^16, modulo 2^64
+    longint added_ps = (added * 1000) >>> 16;
+    longint err = (added_ps > wait_ps) ? added_ps - wait_ps : wait_ps - added_ps;
+    if (err > max_pcf_tc_err_ps) max_pcf_tc_err_ps = err;
+    if (err > PCF_TC_TOL_PS)
+      fail({
+           $sformatf(
+               "PCF for %s started %0d ps after its dispatch, ", t_str(tx.f.disp_ps), wait_ps
+           ),
+           $sformatf("its transparent clock grew by %0d ps", added_ps)
+           });
+  endtask
+
   task automatic wire_start(tb_tx tx, longint ts, int a);
     string src_s = pick(tx.f.is_pcf, "PCF", tx.f.src.name());
     tb_tx pred = last_wire[a];
@@ -1573,6 +1607,7 @@ module tb_tt_sched;
     if (!tx.held) return;
     d = f.disp_ps;
     free_at = (pred != null) ? pred.end_ps + ifg_ps(km_rate_e'(a)) : 0;
+    if (f.is_pcf && tx.bytes_in >= PCF_TC_BYTE + 8) pcf_tc_check(tx, ts);
     if (d < last_held_d[a])
       fail($sformatf("held frame for %s left after one for %s", t_str(d), t_str(last_held_d[a])));
     last_held_d[a] = d;
@@ -1614,9 +1649,13 @@ module tb_tt_sched;
           tr("expect tt_late");
         end
       end else if (f.is_pcf) begin
-        if (!(f.slot_late || (pred.ls != null && pred.ls.dec_ps <= f.accept_ps)))
-          fail($sformatf("PCF for %s late behind lower frame cell %0d [T2]", t_str(d), pred.f.head
-               ));
+        // no guard: it waits only for a lower frame already on the line when it was due
+        if (pred.start_ps > d)
+          fail({
+               $sformatf("PCF for %s waited for lower frame cell %0d ", t_str(d), pred.f.head),
+               $sformatf("that started after its dispatch, at %s", t_str(pred.start_ps))
+               });
+        cov_pcf_wait++;
       end else if (f.mode == KM_TTM_SHUFFLE) begin
         // the frame it follows must be the one on the line at its dispatch time
         if (pred.start_ps > d)
@@ -1908,7 +1947,7 @@ module tb_tt_sched;
     if (idle)
       foreach (held_list[i]) begin
         tb_frame h = held_list[i];
-        longint need = (h.is_pcf || h.mode == KM_TTM_RESERVE) ? dur_hi_ps(
+        longint need = (!h.is_pcf && h.mode == KM_TTM_RESERVE) ? dur_hi_ps(
             r, 0
         ) + lane_pad_ps(
             r
@@ -2631,6 +2670,7 @@ module tb_tt_sched;
       fail($sformatf("no held frame on time at %s", rate_name(km_rate_e'(r))));
     if (cov_pcf == 0) fail("not exercised: PCF frames");
     if (cov_cs == 0) fail("not exercised: CS slot at the line-free time");
+    if (cov_pcf_wait == 0) fail("not exercised: PCF waiting for a lower frame on the line");
     if (cov_abort == 0) fail("not exercised: preemption abort");
     if (cov_preempt_on_time == 0) fail("not exercised: PREEMPT entry on time");
     if (cov_hol == 0) fail("not exercised: HOL drop");
@@ -2656,6 +2696,8 @@ module tb_tt_sched;
     $display(
         "frames on the line %0d, PCF %0d (CS %0d), aborts %0d (ignored %0d), restarts %0d, HOL drops %0d",
         frames_on_wire, cov_pcf, cov_cs, cov_abort, abort_ignored, cov_restart, cov_hol);
+    $display("PCF behind a lower frame %0d, transparent clock against the wait within %0d ps",
+             cov_pcf_wait, max_pcf_tc_err_ps);
     $display(
         "tt_late %0d, shuffled late %0d, launched without sync %0d, T4 %0d, ties %0d, empty %0d",
         cov_late, cov_shuffle_late, cov_nosync_launch, cov_t4, cov_tie, cov_empty);
