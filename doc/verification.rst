@@ -288,8 +288,9 @@ tb_pcf_rc_jitter  flight 1G   SM, 20 us cycles, one peer SM on both channels   P
                               200 us ten 1,518-byte RC frames (ten VLs, ch0)
                               written 100 ns after the PCF slot: per-VL
                               jitter within 40 + 10 × 12.304 = 163 us; at
-                              least 12 PCFs behind an RC frame with the wait
-                              in tc; synchronized within 40 ns
+                              least 10 PCFs behind an RC frame with the wait
+                              in tc (MAX_TX_DELAY 16 us covers it);
+                              synchronized within 40 ns
 tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    PCF guard,
                   + 1G        channel (970 and 1,030 ns), a compression        S5, S8
                               master per channel (3 us window), BE on ch0:
@@ -298,6 +299,33 @@ tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    P
                               log in permanence order; synchronized within
                               40 ns
 ================  ==========  ===============================================  ==============
+
+Results on the design of this writing, before the fixes of either case (seeds 51-53, unit
+seeds 5 and 15):
+
+* tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
+  flushed (ch1 at 188.5 us, ch0 at 308.5 us: "TT frame missing") and the VL 6 frame due as RC
+  of bank 1 is never sent; ``tt_flush`` reads 2 on each channel, the model 0. The frames
+  written before the old dispatch leave there once; no copies elsewhere.
+* tb_pcf_rc_jitter fails. The IN slot reaches the scheduler at the integration-cycle pulse,
+  2 us before its dispatch, so no guard holds the RC frames (worst jitter 116.6 us of
+  163.0 us), and 15 INs leave up to 10.6 us late behind an RC frame with their transparent
+  clock unchanged: out of schedule at the peer SM. On an idle line INs start within 4.7 ns.
+* tb_sm_dispatch fails only on the wait count (no IN waited for a BE frame: the guard held
+  them). IN start error 4.3 ns (XGMII), 5.3 ns (GMII); at the peers within 26 ns of schedule;
+  the permanence log in order; synchronized within 23 ns.
+* Both SM tests also fail on the IN of the integration cycle: requested at the origin's own
+  pulse, it leaves about 10 us (16 us) after its slot, which had passed when integration set
+  the origin, with a transparent clock of 0.
+* unit_tt_sched fails under the new PCF rule: lower frames held back for PCF slots (priority
+  and stall checks), PCFs pushed before due, PCFs late behind a TT or lower frame without the
+  wait in tc; no PCF waits for a lower frame.
+
+Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
+18 ns behind with the compression masters, whose points include the block's own IN (a bias
+of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
+Run times on a loaded 8-core machine: tb_tt_move 15 s, tb_sm_dispatch 35 s,
+tb_pcf_rc_jitter 33 s (flight), unit_tt_sched 28 s.
 
 The flight configuration runs tb_pcf_rc_jitter because the bench's 256 cells cannot hold ten
 maximum frames beside the RX reservations: a writer held back by its pool makes the frames

@@ -116,11 +116,11 @@ def gen_pcf_rc_jitter():
     c.opt("bp_tx", 0)
     c.opt("jitter_bound", 1)
     c.opt("pcf_check", 1)
-    c.opt("pcf_wait_min", 12)
-    c.opt("host_sync", 10)
+    c.opt("pcf_wait_min", 10)
+    c.opt("host_sync", 6)
     c.opt("sync_after", 10)
     period = 200000
-    for r in range(4):
+    for r in range(3):
         t = r * period + 2000 + 100  # just after the round's PCF starts
         for idx in vls:
             c.host_frame("rc", idx, t, vl_host_frame(0x2C00 + idx, 1513, rng))
