@@ -270,6 +270,9 @@ Cases from ``dv/tests/gen/gen_tt_pcf.py``, make fragment ``dv/tb/tt_pcf.mk``. Mo
 * Permanence log: one resident PCF per channel and type until its permanence point; a newcomer
   replaces it only if it wins, else it is not logged [S5].
 * ``opt host_sync``: in the sync roles host frame times count from an integration cycle start.
+* model_selftest adds hand-worked cases: a frame staged on one channel only (its other copy
+  flushed), an unstarted one moved to its first new dispatch, a TT frame released as RC at the
+  boundary; PCF launch and transparent clock; a compressed IN's permanence point and membership.
 
 ================  ==========  ===============================================  ==============
 test              config      what                                             review

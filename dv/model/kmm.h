@@ -256,6 +256,10 @@ int64_t kmm_permanence_x16(const kmm_cfg_t *c, int ch, int rate, uint64_t rx_ns,
 int kmm_sync_correction(const int64_t *perm_x16, const uint32_t *membership, int n,
                         int64_t expected_x16, int64_t precision_x16, int64_t *corr_x16);
 int kmm_popcount(uint32_t x);
+/* PCFs have no guard: launch at the later of the slot and the line-free time (end of the frame
+ * on the line + IFG); the wait joins the static send delay in the transparent clock */
+uint64_t kmm_pcf_launch(uint64_t slot, uint64_t line_free);
+uint64_t kmm_pcf_tc_sent(uint64_t tc_static_x16, uint64_t slot, uint64_t launch);
 
 /* ---------------------------------------------------------------- network */
 #define KMM_NET_MAX_PEER 16

@@ -63,6 +63,14 @@ int64_t kmm_permanence_x16(const kmm_cfg_t *c, int ch, int rate, uint64_t rx_ns,
   return ((int64_t)rx_ns << 16) + ((int64_t)c->max_tx_delay << 16) - tc_total;
 }
 
+uint64_t kmm_pcf_launch(uint64_t slot, uint64_t line_free) {
+  return line_free > slot ? line_free : slot;
+}
+
+uint64_t kmm_pcf_tc_sent(uint64_t tc_static_x16, uint64_t slot, uint64_t launch) {
+  return tc_static_x16 + ((launch > slot ? launch - slot : 0) << 16);
+}
+
 int kmm_popcount(uint32_t x) {
   int n = 0;
   for (; x; x &= x - 1) n++;

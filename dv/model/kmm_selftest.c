@@ -160,6 +160,44 @@ static void test_tt_dispatch(void) {
   kmm_es_free(&es);
 }
 
+/* A commit moves VL 1 from both channels to ch1 and turns VL 4 (ch0) into RC on ch1: a frame
+ * staged on ch1 only leaves its ch0 copy flushed; unstarted frames follow the new bank. */
+static void test_tt_move(void) {
+  setup();
+  kmm_cfg_t nb = cfg;
+  nb.disp_n[0] = 0;  // ch0 no longer dispatches VL 1 or VL 4
+  nb.vl[1].mask = 2;
+  nb.vl[4].cls = KMM_CLS_RC;
+  nb.vl[4].mask = 2;
+  nb.vl[4].prio = 1;
+  kmm_frame_t f;
+  vl_frame(&f, 0x0101, 70, 1);
+  kmm_es_host_tx(&es, KMM_CLS_TT, 1, &f, 3500);  // after ch0's stage (3000), before ch1's (4000)
+  vl_frame(&f, 0x0101, 80, 2);
+  kmm_es_host_tx(&es, KMM_CLS_TT, 1, &f, 5500);  // after both stages: not started
+  vl_frame(&f, 0x0404, 90, 3);
+  kmm_es_host_tx(&es, KMM_CLS_TT, 4, &f, 16000);  // after VL 4's dispatch at 15000
+  kmm_es_commit(&es, &nb, 1);
+  kmm_es_advance(&es, 30000);
+  kmm_txq_t *q0 = &es.tt_exp[0], *q1 = &es.tt_exp[1];
+  CHECK(q0->n == 0, "nothing dispatched on ch0 (n=%d)", q0->n);
+  CHECK(q1->n == 2 && q1->head->t_min == 6000 && q1->head->id == 1 &&
+            q1->head->next->t_min == 26000 && q1->head->next->id == 2,
+        "ch1: the started frame at 6000, the moved one at its first new dispatch 26000");
+  CHECK(es.pc[0][KMM_PC_TT_FLUSH] == 1 && es.pc[1][KMM_PC_TT_FLUSH] == 0,
+        "the started frame's ch0 copy flushed (%llu, %llu)",
+        (unsigned long long)es.pc[0][KMM_PC_TT_FLUSH],
+        (unsigned long long)es.pc[1][KMM_PC_TT_FLUSH]);
+  CHECK(es.rc_exp[1][4].n == 1 && es.rc_exp[1][4].head->t_min == 20000 &&
+            es.rc_exp[1][4].head->id == 3 && es.rc_exp[0][4].n == 0,
+        "VL 4's frame released as RC on ch1 at the boundary");
+  CHECK(es.pc[0][KMM_PC_TT_EMPTY] == 2 && es.pc[1][KMM_PC_TT_EMPTY] == 0,
+        "empty slots: ch0 VL 1 at 5000 and VL 4 at 15000 (%llu, %llu)",
+        (unsigned long long)es.pc[0][KMM_PC_TT_EMPTY],
+        (unsigned long long)es.pc[1][KMM_PC_TT_EMPTY]);
+  kmm_es_free(&es);
+}
+
 static void test_rc_elig(void) {
   setup();
   kmm_frame_t f;
@@ -396,6 +434,50 @@ static void test_correction(void) {
   CHECK(n == 1 && c == 5 * x, "single value");
 }
 
+static void test_pcf_launch(void) {
+  CHECK(kmm_pcf_launch(1000, 500) == 1000 && kmm_pcf_launch(1000, 13300) == 13300,
+        "PCF launch: slot on an idle line, else the line-free time");
+  CHECK(kmm_pcf_tc_sent(5ull << 16, 1000, 13300) == (5ull + 12300) << 16 &&
+            kmm_pcf_tc_sent(5ull << 16, 1000, 1000) == 5ull << 16,
+        "PCF transparent clock: static delay plus the wait");
+}
+
+/* The block's IN (1000) and a peer's (1030) through one switch: the compressed IN's permanence
+ * point at the block is their mean, its membership the OR. */
+static void test_compression(void) {
+  kmm_net_t net;
+  kmm_net_init(&net, 1, CT, 0xFFFF, 0);
+  net.max_tx_delay = 10000;
+  kmm_peer_t cm = {.kind = KMM_PEER_CM, .ch_mask = 1, .mac = 0x31, .prio = 7, .period = 3000};
+  kmm_peer_t sm = {.kind = KMM_PEER_ES, .ch_mask = 1, .mac = 0x21};
+  kmm_net_add_peer(&net, &cm);
+  int k = kmm_net_add_peer(&net, &sm);
+  kmm_frame_t f;
+  kmm_pcf_t p = {.ic = 7, .membership = 4, .domain = 0, .type = KMM_PCF_IN};
+  kmm_pcf_build(&f, CT, 0xFFFF, 0x01, &p);
+  kmm_net_from_es(&net, 0, &f, 1000);
+  p.membership = 1;
+  kmm_pcf_build(&f, CT, 0xFFFF, 0x21, &p);
+  kmm_net_peer_send(&net, k, 0, &f, 1030, 0);
+  kmm_net_run(&net, 100000);
+  kmm_net_ev_t ev;
+  int found = 0;
+  while (kmm_net_to_es(&net, 0, 100000, &ev))
+    if (ev.src == 0) {
+      found = 1;
+      break;
+    }
+  CHECK(found, "compressed IN reaches the block");
+  if (!found) return;
+  kmm_pcf_parse(&ev.f, &p);
+  int64_t perm = ((int64_t)ev.t << 16) + (10000ll << 16) - (int64_t)p.tc - (50ll << 16);
+  CHECK(p.membership == 5 && p.ic == 7 && p.type == KMM_PCF_IN && p.prio == 7,
+        "compressed IN: membership 0x%x ic %u", p.membership, p.ic);
+  CHECK(perm == (11015ll << 16), "compressed permanence point %.2f ns, the mean 11015",
+        (double)perm / 65536.0);
+  kmm_net_free(&net);
+}
+
 static void test_echo_peer(void) {
   kmm_net_t net;
   kmm_net_init(&net, 2, CT, 0xFFFF, 0);
@@ -471,6 +553,7 @@ int kmm_selftest_run(const char *pcap_path) {
   test_host_tx();
   test_tt_dispatch();
   test_rc_elig();
+  test_tt_move();
   test_rx_mac_checks();
   test_rx_tt_windows();
   test_rx_babbler();
@@ -478,6 +561,8 @@ int kmm_selftest_run(const char *pcap_path) {
   test_pcf();
   test_permanence_order();
   test_correction();
+  test_pcf_launch();
+  test_compression();
   test_echo_peer();
   test_pcap(pcap_path);
   printf("kmm selftest: %d checks, %d errors\n", checks, errors);

@@ -91,7 +91,9 @@ void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     return;
   }
   double tc_wait = (double)((int64_t)p.tc - ((int64_t)tb.cfg.tx_delay[ch][rate] << 16)) / 65536.0;
-  double tc_err = fabs(tc_wait - (sof - slot));
+  uint64_t tc_want = kmm_pcf_tc_sent((uint64_t)tb.cfg.tx_delay[ch][rate] << 16,
+                                     (uint64_t)llround(slot), (uint64_t)llround(sof));
+  double tc_err = fabs(((double)p.tc - (double)tc_want) / 65536.0);
   if (tc_err > pc.tc_err_max) pc.tc_err_max = tc_err;
   if (tc_err > tol)
     tb_error("PCF IN of cycle %u on ch%d started %.1f ns after its slot %.1f ns, its transparent "
@@ -116,7 +118,8 @@ void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
       tb_error("ch%d: a lower frame started at %.1f ns, after the slot %.1f ns of the due PCF IN "
                "of cycle %u", ch, sof_before, slot, p.ic);
   }
-  double late = (free_before + follow > slot ? free_before + follow : slot) + tol;
+  double late = (double)kmm_pcf_launch((uint64_t)llround(slot),
+                                        (uint64_t)llround(free_before + follow)) + tol;
   if (sof < slot - tol || sof < free_before - tol || sof > late)
     tb_error("PCF IN of cycle %u on ch%d started at %.1f ns, the line was free at %.1f ns "
              "(slot %.1f ns)", p.ic, ch, sof, free_before, slot);
