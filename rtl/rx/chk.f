@@ -1,2 +1,3 @@
+rtl/rx/km_ing_check_chk.sv
 rtl/rx/km_ingress_chk.sv
 rtl/rx/km_redundancy_chk.sv

@@ -1,12 +1,13 @@
 // Ingress verdict pipeline: MFS, acceptance window, GCRA policing and SN integrity per VL on this
-// channel; receive state (tag, PSN, TAT) in RAM, fresh after reset or on a tag mismatch [R2].
-// During transition the old bank's rules are checked beside the active ones.
+// channel; receive state (tag, PSN, policing base) in RAM, fresh after reset or on a tag
+// mismatch [R2]. During transition the old bank's rules are checked beside the active ones.
 module km_ing_check
   import km_pkg::*;
   import km_ing_pkg::*;
 (
     input  logic         clk,
     input  logic         rst_n,
+    input  ing_tcmp_t    now_i,          // local time, ns[TCMP_W-1:0]
     input  logic         eof_vld_i,      // frame stage eop of a buffered frame
     input  ing_eof_t     eof_i,
     output logic         verdict_vld_o,
@@ -15,30 +16,47 @@ module km_ing_check
 
   localparam int SN_W = 8;
   localparam int SN_CYCLE = 255;  // SN runs 1..255, then 1 again; 0 marks a sender restart
+  // One sweep read per SWEEP_GAP cycles: a pass takes SWEEP_GAP * NUM_VL cycles (33 us flight)
+  localparam int SWEEP_GAP = 16;
+  localparam int GAP_W = $clog2(SWEEP_GAP);
+  localparam km_vl_idx_t VL_LAST = km_vl_idx_t'(NUM_VL - 1);
+  // A base this far in the past (2^38 ns, 275 s) is expired; the compare aliases only at 2^39.
+  localparam logic [1:0] AGE_EXPIRED = 2'b01;
 
+  // Policing base B: t + JIT_r >= B + BAG_r passes rule set r, so a BAG change applies at once.
   typedef struct packed {
     km_vl_id_t       tag;
     logic [SN_W-1:0] psn;
-    ing_tcmp_t       tat;
+    ing_tcmp_t       base;
   } rx_state_t;
 
   localparam int STATE_W = $bits(rx_state_t);
 
   // ---------------------------------------------------------------- c0: state read
-  logic      state_ren;
-  rx_state_t state_rdata;
-  assign state_ren = eof_vld_i && eof_i.ctx.is_vl;
+  logic       state_ren;  // frame path, has the read port
+  logic       sweep_ren;  // expiry sweep, free cycles only
+  km_vl_idx_t sweep_idx_q;
+  km_vl_idx_t state_raddr;
+  rx_state_t  state_rdata;
+  assign state_ren   = eof_vld_i && eof_i.ctx.is_vl;
+  assign state_raddr = state_ren ? eof_i.ctx.vl : sweep_idx_q;
 
-  // ---------------------------------------------------------------- c1, c2
+  // ---------------------------------------------------------------- c1: RAM data, t - BAG terms
   logic                     c1_vld_q;
   ing_eof_t                 c1_q;
   logic      [NUM_RULE-1:0] c1_mfs_fail_q;
   logic      [  NUM_VL-1:0] state_valid_q;  // fresh after reset, RAM not trusted
+  logic      [  NUM_VL-1:0] expired_q;  // base long past: compares as past
   logic                     c2_vld_q;
   ing_eof_t                 c2_q;
   logic      [NUM_RULE-1:0] c2_mfs_fail_q;
   logic                     c2_seen_q;
-  rx_state_t                c2_state_q;
+  logic                     c2_expired_q;
+  km_vl_id_t                c2_tag_q;
+  logic      [    SN_W-1:0] c2_psn_q;
+  ing_tcmp_t                c2_base_q;
+  ing_tcmp_t [NUM_RULE-1:0] c2_jit_bag_q;  // t + JIT_r - BAG_r: passes if >= B
+  ing_tcmp_t [NUM_RULE-1:0] c2_t_bag_q;  // t - BAG_r: t is the new base if >= B
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,29 +81,41 @@ module km_ing_check
       c2_q          <= c1_q;
       c2_mfs_fail_q <= c1_mfs_fail_q;
       c2_seen_q     <= state_valid_q[c1_q.ctx.vl];
-      c2_state_q    <= state_rdata;
+      c2_expired_q  <= expired_q[c1_q.ctx.vl];
+      c2_tag_q      <= state_rdata.tag;
+      c2_psn_q      <= state_rdata.psn;
+      c2_base_q     <= state_rdata.base;
+      for (int r = 0; r < NUM_RULE; r++) begin
+        c2_jit_bag_q[r] <= c1_q.ctx.rule[r].t_plus_jit - ing_tcmp_t'(c1_q.ctx.rule[r].bag);
+        c2_t_bag_q[r]   <= c1_q.ctx.sfd_ns[TCMP_W-1:0] - ing_tcmp_t'(c1_q.ctx.rule[r].bag);
+      end
     end
   end
 
   // ---------------------------------------------------------------- c2: compares per rule set
   logic                     fresh;
-  logic                     t_ge_tat;
+  logic                     history;  // policing history: not fresh, base not expired
+  logic      [NUM_RULE-1:0] t_ge_due;
   logic      [NUM_RULE-1:0] bag_ok;
   logic      [NUM_RULE-1:0] sn_ok;
   logic      [      SN_W:0] sn_dist;
   ing_tcmp_t                t_sfd;
+  ing_tcmp_t [NUM_RULE-1:0] due;  // B + BAG_r
+  ing_tcmp_t [NUM_RULE-1:0] base_next;
   assign t_sfd = c2_q.ctx.sfd_ns[TCMP_W-1:0];
-  assign fresh = !c2_seen_q || (c2_state_q.tag != c2_q.ctx.vl_id);
-  assign t_ge_tat = km_time_ge(km_ns_t'(t_sfd), km_ns_t'(c2_state_q.tat));
+  assign fresh = !c2_seen_q || (c2_tag_q != c2_q.ctx.vl_id);
+  assign history = !fresh && !c2_expired_q;
   // distance from PSN to SN in the 1..255 cycle
-  assign sn_dist = (c2_q.sn > c2_state_q.psn) ? (SN_W + 1)'(c2_q.sn - c2_state_q.psn)
-      : (SN_W + 1)'(c2_q.sn) + (SN_W + 1)'(SN_CYCLE) - (SN_W + 1)'(c2_state_q.psn);
+  assign sn_dist = (c2_q.sn > c2_psn_q) ? (SN_W + 1)'(c2_q.sn - c2_psn_q)
+      : (SN_W + 1)'(c2_q.sn) + (SN_W + 1)'(SN_CYCLE) - (SN_W + 1)'(c2_psn_q);
 
   for (genvar r = 0; r < NUM_RULE; r++) begin : g_cmp
-    // GCRA: accept if t >= TAT - jitter_tol, i.e. t + jitter_tol >= TAT [R6]
-    assign bag_ok[r] = fresh || km_time_ge(
-        km_ns_t'(c2_q.ctx.rule[r].t_plus_jit), km_ns_t'(c2_state_q.tat)
-    );
+    // GCRA on the base: t + jitter_tol >= B + BAG [R6], BAG moved to the frame side
+    assign bag_ok[r] = !history || km_time_ge(km_ns_t'(c2_jit_bag_q[r]), km_ns_t'(c2_base_q));
+    assign t_ge_due[r] = km_time_ge(km_ns_t'(c2_t_bag_q[r]), km_ns_t'(c2_base_q));
+    assign due[r] = c2_base_q + ing_tcmp_t'(c2_q.ctx.rule[r].bag);
+    // base if this set passes: max(t, B + BAG); no history gives t
+    assign base_next[r] = (!history || t_ge_due[r]) ? t_sfd : due[r];
     assign sn_ok[r] = !c2_q.ctx.rule[r].integrity || fresh || (c2_q.sn == '0)
         || ((sn_dist >= (SN_W + 1)'(1))
         && (sn_dist <= (SN_W + 1)'(c2_q.ctx.rule[r].mcfl) + 1'b1));
@@ -97,7 +127,7 @@ module km_ing_check
   logic      [NUM_RULE-1:0] c3_bag_ok_q;
   logic      [NUM_RULE-1:0] c3_sn_ok_q;
   logic                     c3_fresh_q;
-  ing_tcmp_t                c3_tat_base_q;
+  ing_tcmp_t [NUM_RULE-1:0] c3_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) c3_vld_q <= 1'b0;
@@ -111,8 +141,7 @@ module km_ing_check
       c3_bag_ok_q   <= bag_ok;
       c3_sn_ok_q    <= sn_ok;
       c3_fresh_q    <= fresh;
-      // TAT = max(t, TAT) + BAG; fresh state has no history
-      c3_tat_base_q <= (fresh || t_ge_tat) ? t_sfd : c2_state_q.tat;
+      c3_base_q     <= base_next;
     end
   end
 
@@ -152,8 +181,7 @@ module km_ing_check
   km_vl_idx_t              c4_vl_q;
   km_vl_id_t               c4_tag_q;
   logic         [SN_W-1:0] c4_sn_q;
-  ing_tcmp_t               c4_tat_base_q;
-  logic         [    31:0] c4_bag_q;
+  ing_tcmp_t               c4_base_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,9 +209,8 @@ module km_ing_check
       c4_vl_q <= c3_q.ctx.vl;
       c4_tag_q <= c3_q.ctx.vl_id;
       c4_sn_q <= c3_q.sn;
-      c4_tat_base_q <= c3_tat_base_q;
-      // policing state is not banked: it advances by the BAG of the set that passed
-      c4_bag_q <= pass_act ? c3_q.ctx.rule[RULE_ACT].bag : c3_q.ctx.rule[RULE_OLD].bag;
+      // policing state is not banked: the base advances by the BAG of the set that passed
+      c4_base_q <= pass_act ? c3_base_q[RULE_ACT] : c3_base_q[RULE_OLD];
     end
   end
 
@@ -193,15 +220,89 @@ module km_ing_check
   // Write back one cycle after the verdict. Accepted frames are at least 8 beats apart on the
   // frame stage, longer than this read-to-write distance, so no forwarding is needed.
   rx_state_t state_wdata;
-  assign state_wdata = '{
-          tag: c4_tag_q,
-          psn: c4_sn_q,
-          tat: c4_tat_base_q + ing_tcmp_t'(c4_bag_q)
-      };
+  assign state_wdata = '{tag: c4_tag_q, psn: c4_sn_q, base: c4_base_q};
+
+  // ---------------------------------------------------------------- expiry sweep
+  // One VL per SWEEP_GAP cycles, read in a cycle the frame path leaves free (it waits at most
+  // one: frame reads are 8 cycles apart): x1 RAM data, x2 age, x3 mark expired unless the VL
+  // was written since the read. Only policing uses the flag; SN state is kept.
+  logic       [GAP_W-1:0] sweep_gap_q;
+  logic                   sweep_due_q;
+  logic                   x1_vld_q;
+  km_vl_idx_t             x1_vl_q;
+  logic                   x1_dirty_q;  // written since the read
+  logic                   x2_vld_q;
+  km_vl_idx_t             x2_vl_q;
+  logic                   x2_dirty_q;
+  ing_tcmp_t              x2_base_q;
+  logic       [      1:0] x2_age_top;  // top two bits of now - B
+  logic                   x3_vld_q;
+  km_vl_idx_t             x3_vl_q;
+  logic                   x3_dirty_q;
+  logic                   x3_old_q;
+  logic                   sweep_set;
+
+  assign sweep_ren = sweep_due_q && !state_ren;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) state_valid_q <= '0;
-    else if (c4_upd_q) state_valid_q[c4_vl_q] <= 1'b1;
+    if (!rst_n) begin
+      sweep_gap_q <= '0;
+      sweep_due_q <= 1'b0;
+      sweep_idx_q <= '0;
+    end else begin
+      sweep_gap_q <= sweep_gap_q + 1'b1;
+      sweep_due_q <= (sweep_due_q && !sweep_ren) || (sweep_gap_q == '1);
+      if (sweep_ren) sweep_idx_q <= (sweep_idx_q == VL_LAST) ? '0 : sweep_idx_q + 1'b1;
+    end
+  end
+
+  assign x2_age_top = 2'((now_i - x2_base_q) >> (TCMP_W - 2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x1_vld_q   <= 1'b0;
+      x1_vl_q    <= '0;
+      x1_dirty_q <= 1'b0;
+      x2_vld_q   <= 1'b0;
+      x2_vl_q    <= '0;
+      x2_dirty_q <= 1'b0;
+      x3_vld_q   <= 1'b0;
+      x3_vl_q    <= '0;
+      x3_dirty_q <= 1'b0;
+      x3_old_q   <= 1'b0;
+    end else begin
+      x1_vld_q   <= sweep_ren;
+      x1_vl_q    <= sweep_idx_q;
+      // a write in the read cycle is not in the read data
+      x1_dirty_q <= c4_upd_q && (c4_vl_q == sweep_idx_q);
+      x2_vld_q   <= x1_vld_q;
+      x2_vl_q    <= x1_vl_q;
+      x2_dirty_q <= x1_dirty_q || (c4_upd_q && (c4_vl_q == x1_vl_q));
+      x3_vld_q   <= x2_vld_q;
+      x3_vl_q    <= x2_vl_q;
+      x3_dirty_q <= x2_dirty_q || (c4_upd_q && (c4_vl_q == x2_vl_q));
+      x3_old_q   <= x2_age_top == AGE_EXPIRED;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x1_vld_q) x2_base_q <= state_rdata.base;
+  end
+
+  assign sweep_set = x3_vld_q && x3_old_q && !x3_dirty_q && state_valid_q[x3_vl_q]
+      && !(c4_upd_q && (c4_vl_q == x3_vl_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_valid_q <= '0;
+      expired_q     <= '0;
+    end else begin
+      if (c4_upd_q) begin
+        state_valid_q[c4_vl_q] <= 1'b1;
+        expired_q[c4_vl_q]     <= 1'b0;
+      end
+      if (sweep_set) expired_q[x3_vl_q] <= 1'b1;
+    end
   end
 
   km_ram_1r1w #(
@@ -212,8 +313,8 @@ module km_ing_check
       .wen  (c4_upd_q),
       .waddr(c4_vl_q),
       .wdata(state_wdata),
-      .ren  (state_ren),
-      .raddr(eof_i.ctx.vl),
+      .ren  (state_ren || sweep_ren),
+      .raddr(state_raddr),
       .rdata(state_rdata)
   );
 

@@ -363,6 +363,7 @@ module km_ingress
   km_ing_check u_check (
       .clk          (clk),
       .rst_n        (rst_n),
+      .now_i        (time_all_time_i.ns[TCMP_W-1:0]),
       .eof_vld_i    (eof_vld_s2),
       .eof_i        (eof_s2),
       .verdict_vld_o(verdict_vld),

@@ -25,6 +25,12 @@ module km_redundancy
   localparam int SN_W = 8;
   localparam int SN_CYCLE = 255;  // SN runs 1..255, then 1 again
   localparam int SN_AHEAD_MAX = 127;
+  // Expiry sweep: one state read per SWEEP_GAP cycles; deadlines 2^38 ns (275 s) past expire,
+  // well before the wrap-safe compare aliases at 2^39.
+  localparam int SWEEP_GAP = 16;
+  localparam int GAP_W = $clog2(SWEEP_GAP);
+  localparam km_vl_idx_t VL_LAST = km_vl_idx_t'(NUM_VL - 1);
+  localparam logic [1:0] AGE_EXPIRED = 2'b01;
 
   typedef logic [TCMP_W-1:0] tcmp_t;
 
@@ -112,6 +118,13 @@ module km_redundancy
   logic                    deliver_all_r1;
   red_state_t              state_rdata_r1;
   logic       [NUM_VL-1:0] state_valid_q;  // fresh after reset without relying on RAM contents
+  // a deadline long past compares as past; each flag clears when its deadline is written
+  logic       [NUM_VL-1:0] last_expired_q;
+  logic       [NUM_VL-1:0] zero_expired_q;
+  logic                    state_zero_wen;  // delivery of SN 0: zero_deadline written
+  logic                    state_ren;
+  logic                    sweep_ren;
+  km_vl_idx_t              sweep_idx_q;
   logic                    state_wen;
   km_vl_idx_t              state_waddr;
   red_state_t              state_wdata;
@@ -132,6 +145,8 @@ module km_redundancy
       .deliver_all_o (deliver_all_r1)
   );
 
+  assign state_ren = accept && sel_is_vl;
+
   km_ram_1r1w #(
       .DEPTH(NUM_VL),
       .WIDTH(STATE_W)
@@ -140,24 +155,30 @@ module km_redundancy
       .wen  (state_wen),
       .waddr(state_waddr),
       .wdata(state_wdata),
-      .ren  (accept && sel_is_vl),
-      .raddr(sel_desc.vl),
+      .ren  (state_ren || sweep_ren),
+      .raddr(state_ren ? sel_desc.vl : sweep_idx_q),
       .rdata(state_rdata_r1)
   );
 
   // ---------------------------------------------------------------- r1: RAM outputs
   km_rxdesc_t r1_desc_q;
   logic       r1_seen_q;
+  logic       r1_last_expired_q;
+  logic       r1_zero_expired_q;
   always_ff @(posedge clk) begin
     if (accept) begin
-      r1_desc_q <= sel_desc;
-      r1_seen_q <= state_valid_q[sel_desc.vl];
+      r1_desc_q    <= sel_desc;
+      r1_seen_q    <= state_valid_q[sel_desc.vl];
+      r1_last_expired_q <= last_expired_q[sel_desc.vl];
+      r1_zero_expired_q <= zero_expired_q[sel_desc.vl];
     end
   end
 
   // ---------------------------------------------------------------- r2: registered RAM data
   km_rxdesc_t        r2_desc_q;
   logic              r2_seen_q;
+  logic              r2_last_expired_q;
+  logic              r2_zero_expired_q;
   red_state_t        r2_state_q;
   logic       [31:0] r2_skew_q;
   logic       [31:0] r2_skew_old_q;
@@ -165,13 +186,15 @@ module km_redundancy
   logic              r2_deliver_all_q;
   always_ff @(posedge clk) begin
     if (pipe_vld_q[0]) begin
-      r2_desc_q        <= r1_desc_q;
-      r2_seen_q        <= r1_seen_q;
-      r2_state_q       <= state_rdata_r1;
-      r2_skew_q        <= skew_max_r1;
-      r2_skew_old_q    <= skew_max_old_r1;
-      r2_old_vld_q     <= old_vld_r1;
-      r2_deliver_all_q <= deliver_all_r1;
+      r2_desc_q         <= r1_desc_q;
+      r2_seen_q         <= r1_seen_q;
+      r2_last_expired_q <= r1_last_expired_q;
+      r2_zero_expired_q <= r1_zero_expired_q;
+      r2_state_q        <= state_rdata_r1;
+      r2_skew_q         <= skew_max_r1;
+      r2_skew_old_q     <= skew_max_old_r1;
+      r2_old_vld_q      <= old_vld_r1;
+      r2_deliver_all_q  <= deliver_all_r1;
     end
   end
 
@@ -188,10 +211,13 @@ module km_redundancy
   // Fresh is this unit's own per-VL state (reset or another VL ID): the first copy of a VL is
   // delivered once, not once per channel, so the ingress per-channel fresh flag does not count.
   assign fresh_r2 = !r2_seen_q || (r2_state_q.tag != r2_desc_q.vl_id);
-  assign zero_dup_r2 = r2_state_q.zero_vld && km_time_ge(
+  // an expired deadline compares as past
+  assign zero_dup_r2 = r2_state_q.zero_vld && !r2_zero_expired_q && km_time_ge(
       km_ns_t'(r2_state_q.zero_deadline), km_ns_t'(t_r2)
   );
-  assign late_r2 = !km_time_ge(km_ns_t'(r2_state_q.last_deadline), km_ns_t'(t_r2));
+  assign late_r2 = r2_last_expired_q || !km_time_ge(
+      km_ns_t'(r2_state_q.last_deadline), km_ns_t'(t_r2)
+  );
   assign sn_dist_r2 = (r2_desc_q.sn > r2_state_q.last_sn)
       ? (SN_W + 1)'(r2_desc_q.sn - r2_state_q.last_sn)
       : (SN_W + 1)'(r2_desc_q.sn) + (SN_W + 1)'(SN_CYCLE) - (SN_W + 1)'(r2_state_q.last_sn);
@@ -255,13 +281,119 @@ module km_redundancy
     end
   end
 
-  assign state_wen   = pipe_vld_q[2] && r3_is_vl && deliver_r3;
+  assign state_wen = pipe_vld_q[2] && r3_is_vl && deliver_r3;
   assign state_waddr = r3_desc_q.vl;
+  assign state_zero_wen = state_wen && (r3_desc_q.sn == '0);
   assign state_wdata = state_new;
 
+  // ---------------------------------------------------------------- expiry sweep
+  // One VL per SWEEP_GAP cycles, read when r0 leaves the port free: x1 RAM data, x2 age of each
+  // deadline, x3 mark it expired unless it was written since the read.
+  logic       [GAP_W-1:0] sweep_gap_q;
+  logic                   sweep_due_q;
+  logic                   x1_vld_q;
+  km_vl_idx_t             x1_vl_q;
+  logic                   x1_last_dirty_q;  // written since the read
+  logic                   x1_zero_dirty_q;
+  logic                   x2_vld_q;
+  km_vl_idx_t             x2_vl_q;
+  logic                   x2_last_dirty_q;
+  logic                   x2_zero_dirty_q;
+  tcmp_t                  x2_last_deadline_q;
+  tcmp_t                  x2_zero_deadline_q;
+  logic                   x2_zero_vld_q;
+  logic       [      1:0] x2_last_age_top;  // top two bits of now - deadline
+  logic       [      1:0] x2_zero_age_top;
+  logic                   x3_vld_q;
+  km_vl_idx_t             x3_vl_q;
+  logic                   x3_last_dirty_q;
+  logic                   x3_zero_dirty_q;
+  logic                   x3_last_old_q;
+  logic                   x3_zero_old_q;
+  logic                   sweep_last_set;
+  logic                   sweep_zero_set;
+  tcmp_t                  now;
+
+  assign now = time_all_time_i.ns[TCMP_W-1:0];
+  assign sweep_ren = sweep_due_q && !state_ren;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) state_valid_q <= '0;
-    else if (state_wen) state_valid_q[state_waddr] <= 1'b1;
+    if (!rst_n) begin
+      sweep_gap_q <= '0;
+      sweep_due_q <= 1'b0;
+      sweep_idx_q <= '0;
+    end else begin
+      sweep_gap_q <= sweep_gap_q + 1'b1;
+      sweep_due_q <= (sweep_due_q && !sweep_ren) || (sweep_gap_q == '1);
+      if (sweep_ren) sweep_idx_q <= (sweep_idx_q == VL_LAST) ? '0 : sweep_idx_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x1_vld_q) begin
+      x2_last_deadline_q <= state_rdata_r1.last_deadline;
+      x2_zero_deadline_q <= state_rdata_r1.zero_deadline;
+      x2_zero_vld_q      <= state_rdata_r1.zero_vld;
+    end
+  end
+
+  assign x2_last_age_top = 2'((now - x2_last_deadline_q) >> (TCMP_W - 2));
+  assign x2_zero_age_top = 2'((now - x2_zero_deadline_q) >> (TCMP_W - 2));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x1_vld_q        <= 1'b0;
+      x1_vl_q         <= '0;
+      x1_last_dirty_q <= 1'b0;
+      x1_zero_dirty_q <= 1'b0;
+      x2_vld_q        <= 1'b0;
+      x2_vl_q         <= '0;
+      x2_last_dirty_q <= 1'b0;
+      x2_zero_dirty_q <= 1'b0;
+      x3_vld_q        <= 1'b0;
+      x3_vl_q         <= '0;
+      x3_last_dirty_q <= 1'b0;
+      x3_zero_dirty_q <= 1'b0;
+      x3_last_old_q   <= 1'b0;
+      x3_zero_old_q   <= 1'b0;
+    end else begin
+      x1_vld_q        <= sweep_ren;
+      x1_vl_q         <= sweep_idx_q;
+      // a write in the read cycle is not in the read data
+      x1_last_dirty_q <= state_wen && (state_waddr == sweep_idx_q);
+      x1_zero_dirty_q <= state_zero_wen && (state_waddr == sweep_idx_q);
+      x2_vld_q        <= x1_vld_q;
+      x2_vl_q         <= x1_vl_q;
+      x2_last_dirty_q <= x1_last_dirty_q || (state_wen && (state_waddr == x1_vl_q));
+      x2_zero_dirty_q <= x1_zero_dirty_q || (state_zero_wen && (state_waddr == x1_vl_q));
+      x3_vld_q        <= x2_vld_q;
+      x3_vl_q         <= x2_vl_q;
+      x3_last_dirty_q <= x2_last_dirty_q || (state_wen && (state_waddr == x2_vl_q));
+      x3_zero_dirty_q <= x2_zero_dirty_q || (state_zero_wen && (state_waddr == x2_vl_q));
+      x3_last_old_q   <= x2_last_age_top == AGE_EXPIRED;
+      x3_zero_old_q   <= x2_zero_vld_q && (x2_zero_age_top == AGE_EXPIRED);
+    end
+  end
+
+  assign sweep_last_set = x3_vld_q && x3_last_old_q && !x3_last_dirty_q && state_valid_q[x3_vl_q]
+      && !(state_wen && (state_waddr == x3_vl_q));
+  assign sweep_zero_set = x3_vld_q && x3_zero_old_q && !x3_zero_dirty_q && state_valid_q[x3_vl_q]
+      && !(state_zero_wen && (state_waddr == x3_vl_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_valid_q  <= '0;
+      last_expired_q <= '0;
+      zero_expired_q <= '0;
+    end else begin
+      if (state_wen) begin
+        state_valid_q[state_waddr]  <= 1'b1;
+        last_expired_q[state_waddr] <= 1'b0;
+      end
+      if (state_zero_wen) zero_expired_q[state_waddr] <= 1'b0;
+      if (sweep_last_set) last_expired_q[x3_vl_q] <= 1'b1;
+      if (sweep_zero_set) zero_expired_q[x3_vl_q] <= 1'b1;
+    end
   end
 
   logic        r4_vld_q;
@@ -307,8 +439,8 @@ module km_redundancy
 
   assign red_buf_vld_o = out_not_empty;
 
-  // Registers and time are not needed: skew and flags come from the VL table, times from the
-  // descriptors.
+  // Registers are not needed: skew and flags come from the VL table, frame times from the
+  // descriptors; local time only ages the state.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{host_all_regs_i, time_all_time_i, host_all_bank_i};
