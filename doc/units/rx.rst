@@ -23,7 +23,8 @@ km_ing_vltab   VL receive fields, one RAM per bank: snoops FLAGS, SIZE, BAG; own
 km_ing_acc     KM_TBL_ACC of the channel (two banks, count word), walker over the active bank
 km_ing_win     NUM_WIN window registers, parallel compare with the SFD time, retire, load
 km_ing_pcf     PCF field extraction and the Ethertype/length/MAC-flag check
-km_ing_check   verdict pipeline: MFS, window, GCRA, SN for each rule set; receive state RAM
+km_ing_check   verdict pipeline: MFS, window, GCRA, SN for each rule set; receive state RAM,
+               expiry sweep
 km_ing_wr      beat FIFO, reservation, writes, fin, descriptor FIFO, VL events
 km_red_vltab   SKEW words (owned, one RAM per bank), deliver-all flag (snooped, two banks)
 km_rx_fifo     small flop FIFO, first-word fall-through
@@ -46,14 +47,15 @@ VL BAG, VL JIT           1r1w   2 x NUM_VL x 32 each      2 x 64 x 32  2 x 1024 
 ACC open, close          1r1w   2 NUM_ACC x 32 each       64 x 32      512 x 32
 ACC VL                   1r1w   2 NUM_ACC x VL_W          64 x 6       512 x 10
 receive state            1r1w   NUM_VL x 64 (tag, PSN,    64 x 64      1024 x 64
-                                TAT on 40 bits)
+                                base B on 40 bits)
 written / fresh bits     flops  3 NUM_VL                  192          3072
+expired bits             flops  NUM_VL                    64           1024
 beat FIFO                flops  32 x 71                   –            –
 ======================== ====== ========================= ============ ==============
 
 Redundancy: SKEW 2 x NUM_VL x 32 (1r1w, one per bank), deliver-all 2 NUM_VL flops, state
 NUM_VL x 105 (tag, last SN, last delivery + SKEW_MAX, SN-0 delivery + SKEW_MAX and its valid bit;
-1r1w), a valid bit per VL in flops, output FIFO 8 deep.
+1r1w), a valid bit and two expired bits per VL in flops, output FIFO 8 deep.
 
 Ingress pipeline
 ----------------
@@ -66,8 +68,9 @@ s0       input register; destination compare with CT_MARKER, PCF ID, station add
 s1       RAM outputs; window compare of the SFD time against the 8 registers
 s2       frame stage: VL fields registered; class (PCF / VL / BE), unknown VL, station filter,
          admission to the beat FIFO, window take, byte count, SN (last byte), PCF fields
-c0..c4   at eop of an admitted frame: state read (c0), registered (c1, c2), compares per rule
-         set (c2), reasons and verdict (c3), verdict out and state write (c4)
+c0..c4   at eop of an admitted frame: state read (c0); RAM data, t + JIT − BAG and t − BAG per
+         rule set (c1); compares with B and B + BAG per rule set (c2); reasons, verdict and new
+         base (c3); verdict out and state write (c4). Verdict 4 cycles after eop
 writer   rsv pulse → ack (ok, head) → beats (first in the ack cycle) → fin (keep, len) with the
          verdict → descriptor to the redundancy manager when kept
 ======== =====================================================================================
@@ -98,17 +101,53 @@ reservation refused / FIFO full    port ``no_buffer``  whole frame
 MAC error flag                     (MAC counters)      freed
 len + 4 > MFS                      KM_VC_MFS_DROP      [R11]
 TT: no open window took the frame  KM_VC_TT_DROP
-RC: t < TAT − JIT                  KM_VC_BAG_VIOL      GCRA; accept: TAT = max(t, TAT) + BAG [R6]
+RC: t + JIT < B + BAG              KM_VC_BAG_VIOL      GCRA on base B, below [R6]
 SN integrity (flag set)            KM_VC_INTEGRITY     SN 0, or PSN+1 .. PSN+1+MCFL in 1..255
 accepted                           KM_VC_RX_OK         + KM_VC_TT_RX for TT, one cycle later
 ================================== =================== ===========================================
 
+Policing keeps a base B per VL and channel, not TAT = B + BAG, so that each rule set is
+checked with its own bank's BAG and a BAG change applies from the first frame after the swap:
+
+=========================== =================================================================
+state                       frame at t, rule set r
+=========================== =================================================================
+fresh or expired            passes policing; B = t
+history                     passes if t + JIT_r >= B + BAG_r; on acceptance
+                            B = max(t, B + BAG_p), p the set that passed (active first)
+=========================== =================================================================
+
+Example: BAG 128 ms becomes 1 ms at a swap, JIT 0.5 ms; the last old frame at −1 ms leaves
+B = −1 ms. Frames at 0, +1, +2 ms pass (t + 0.5 >= B + 1), each setting B = t.
+
 VL events go out at fin, so a frame refused by the buffer counts only ``no_buffer``. Receive
-state (PSN, TAT) is written for every frame the checks accept, even one later refused by the
+state (PSN, B) is written for every frame the checks accept, even one later refused by the
 buffer. Fresh state (reset, tag mismatch) accepts any SN and has no policing history.
 An ingress-refused PCF is counted ``pcf_drop`` from here (no drop goes uncounted). The sync
 engine counts its own verdict two cycles after the PCF leaves here; PCF-addressed frames are at
 least 8 beats apart, so the two sources of one channel never pulse in the same cycle.
+
+Expiry of stored times
+----------------------
+
+Compares are wrap-safe on 40 bits and right only for differences below 2^39 ns (550 s); a VL
+silent longer would alias. A sweep in km_ing_check and in km_redundancy reads one VL of its
+state RAM every 16 cycles, in a cycle the frame path leaves free (a pass: 16 NUM_VL cycles,
+2 us bench, 33 us flight). A stored time with ``now − time`` in [2^38, 2^39) ns (275 s and
+more in the past) is marked expired three cycles after the read, unless its VL was written in
+between; a write of that time clears the mark. An expired time compares as past:
+
+============== ====================== ===================================================
+unit           time                   expired means
+============== ====================== ===================================================
+km_ing_check   policing base B        frame passes policing, B = t (PSN kept, SN checked)
+km_redundancy  last delivery deadline late: SN need not be ahead
+km_redundancy  SN-0 delivery deadline no SN 0 within SKEW_MAX (cleared by an SN-0 delivery)
+============== ====================== ===================================================
+
+A time is marked only if the sweep sees its age inside [2^38, 2^39): local time never jumps,
+so every VL is visited there many times. km_rc_shaper already expires idle pacing state (see
+sched).
 
 Acceptance windows
 ------------------
@@ -158,8 +197,9 @@ verdict (ingress)        MFS, window (TT), GCRA (RC) and SN checked per set; pas
                          passes. A refusal counts the active set's reason if the active bank knows
                          the VL, else the old set's
 class (pool, RX queue)   the active set's class if it knows the VL, else the old set's
-policing, SN state       not banked: one state per VL and channel; TAT advances by the BAG of the
-                         set that passed (the active one if both)
+policing, SN state       not banked: one state per VL and channel; each set is checked with its own
+                         BAG against the base; the base advances by the BAG of the set that passed
+                         (the active one if both)
 windows                  the walker restarts on the swap (as on every cycle pulse) and walks the new
                          bank from the new cycle; windows already in the registers, from the old
                          bank, stay open until they close or take their frame
