@@ -20,7 +20,7 @@ module km_ing_check
   localparam int SWEEP_GAP = 16;
   localparam int GAP_W = $clog2(SWEEP_GAP);
   localparam km_vl_idx_t VL_LAST = km_vl_idx_t'(NUM_VL - 1);
-  // A base this far in the past (2^38 ns, 275 s) is expired; the compare aliases only at 2^39.
+  // top bits of now - B: 2^38 <= age < 2^39 ns (275 to 550 s), marked before compares alias
   localparam logic [1:0] AGE_EXPIRED = 2'b01;
 
   // Policing base B: t + JIT_r >= B + BAG_r passes rule set r, so a BAG change applies at once.
