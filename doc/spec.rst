@@ -146,7 +146,8 @@ Time
 core cycle, INC nominally 2 ns, ``|slew| <= SLEW_MAX < INC``, never loaded. Units compare times as
 wrap-safe differences on 40 bits (``km_time_ge``), right up to 549 s apart. A per-VL time kept
 across an idle time (shaper pacing, policing base, redundancy deadlines) is expired by a
-background sweep once it is 275 s past, and an expired time compares as past. Synchronized time is (integration cycle,
+background sweep well before that (the shaper once passed, ingress and redundancy at 275 s), and
+an expired time compares as past. Synchronized time is (integration cycle,
 ``time_ns - ic_start``); the communication cycle is ``2^CC_LOG2`` integration cycles. Dispatch
 times and transmit stamps refer to start of frame (/S/, the first preamble octet) at the PHY
 interface; receive stamps to the SFD there. Static delays per port and rate are registers.
