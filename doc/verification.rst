@@ -284,8 +284,13 @@ tb_tt_move        bench 10G   commit for cycle 9 (first traffic cycle 1):      T
                               last old dispatch (leaves there only) and once
                               after it (first new dispatch, other channel);
                               VL 6 after its last TT dispatch (RC at the
-                              boundary). VL 7 (TT) and VL 8 (RC) unchanged.
-                              No loss, no copy; ``tt_flush`` 0
+                              boundary); VL 9 widens ch0 → both and back,
+                              written likewise: the later frame at its
+                              first dispatches on the new mask, the earlier
+                              never on the added channel. VL 7 (TT) and
+                              VL 8 (RC) unchanged. No loss, no copy;
+                              ``tt_flush`` 0 (an unstarted frame's copies
+                              move, they are not flushed)
 tb_pcf_rc_jitter  flight 1G   SM, 20 us cycles, one peer SM on both channels   PCF guard and
                               through switches of 800 and 1,100 ns; every      RC jitter
                               200 us ten 1,518-byte RC frames (ten VLs, ch0)
@@ -307,9 +312,10 @@ Results on the design of this writing, before the fixes of either case (seeds 51
 seeds 5 and 15):
 
 * tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
-  flushed (ch1 at 188.5 us, ch0 at 308.5 us: "TT frame missing") and the VL 6 frame due as RC
-  of bank 1 is never sent; ``tt_flush`` reads 2 on each channel, the model 0. The frames
-  written before the old dispatch leave there once; no copies elsewhere.
+  flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6 frame due as RC of
+  bank 1 is never sent, and the widened VL 9's frame leaves on ch0 only (missing on ch1 at
+  199.8 us); ``tt_flush`` reads 2 on ch0 and 3 on ch1, the model 0. The frames written before
+  the old dispatch leave there once; no copies elsewhere.
 * tb_pcf_rc_jitter fails. The IN slot reaches the scheduler at the integration-cycle pulse,
   2 us before its dispatch, so no guard holds the RC frames (worst jitter 116.6 us of
   163.0 us), and 15 INs leave up to 10.6 us late behind an RC frame with their transparent

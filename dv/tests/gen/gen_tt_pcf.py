@@ -16,9 +16,10 @@ def new_case(name, title):
     return c
 
 
-# tt_move: VL 5 moves ch0 -> ch1, VL 6 goes TT -> RC (ch1 only, level 1), VL 7 stays TT on both
+# tt_move: VL 5 moves ch0 -> ch1, VL 6 goes TT -> RC (ch1 only, level 1), VL 9 widens from ch0
+# to both channels; VL 7 stays TT on both
 MOVE_CC = 20000
-MOVE_VL5, MOVE_VL6, MOVE_VL7, MOVE_VL8 = 0x0E05, 0x0E06, 0x0E07, 0x0E08
+MOVE_VL5, MOVE_VL6, MOVE_VL7, MOVE_VL8, MOVE_VL9 = 0x0E05, 0x0E06, 0x0E07, 0x0E08, 0x0E09
 
 
 def move_tables(c, moved):
@@ -30,6 +31,9 @@ def move_tables(c, moved):
         c.disp(1, 9040, 6)
     c.disp(0, 14000, 7)
     c.disp(1, 14040, 7)
+    c.disp(0, 16000, 9)
+    if moved:
+        c.disp(1, 16040, 9)
     c.vl(5, MOVE_VL5, "tt", mask=2 if moved else 1)
     if moved:
         c.vl(6, MOVE_VL6, "rc", mask=2, prio=1, bag=5000, jit=500)
@@ -37,13 +41,16 @@ def move_tables(c, moved):
         c.vl(6, MOVE_VL6, "tt", mask=3)
     c.vl(7, MOVE_VL7, "tt", mask=3)
     c.vl(8, MOVE_VL8, "rc", mask=3, bag=4000, jit=400)
+    c.vl(9, MOVE_VL9, "tt", mask=3 if moved else 1)
 
 
 def gen_tt_move():
     """Commit to bank 1 for cycle N, back to bank 0 for cycle M. In each cycle before a switch
     the host writes VL 5 once before its last old dispatch (it leaves there) and once after it
     (it must leave at the first new dispatch, on the other channel); VL 6 written after its
-    last TT dispatch must leave as RC of the new bank. VL 7 and VL 8 keep class and mask."""
+    last TT dispatch must leave as RC of the new bank; VL 9 likewise at its first dispatches on
+    the new mask, and a VL 9 frame already sent never again on a channel the new bank adds.
+    VL 7 and VL 8 keep class and mask."""
     rng = random.Random(51)
     c = new_case("tt_move", "TT VL moved to another channel and TT -> RC at a commit")
     common_regs(c, ["10G", "10G"], ic_dur=MOVE_CC)
@@ -72,6 +79,10 @@ def gen_tt_move():
         if k in (n_new - 1, n_back - 1):
             frame = vl_host_frame(MOVE_VL5, rng.randrange(60, 300), rng)
             c.host_frame("tt", 5, base + 12000, frame)
+        if k not in (n_new, n_back):
+            c.host_frame("tt", 9, base + 1500, vl_host_frame(MOVE_VL9, rng.randrange(60, 200), rng))
+        if k in (n_new - 1, n_back - 1):  # after VL 9's last old dispatch (16000, 16040)
+            c.host_frame("tt", 9, base + 17000, vl_host_frame(MOVE_VL9, 150, rng))
         if not moved:
             if k != n_back - 1:
                 c.host_frame("tt", 6, base + 2000, vl_host_frame(MOVE_VL6, 120, rng))
