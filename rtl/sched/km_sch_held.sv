@@ -1,5 +1,5 @@
 // Held-frame list of km_tt_sched: staged TT frames and PCF slots, kept sorted on insert by
-// dispatch time with TT before PCF on equal times [T4]; summaries of the earliest guards.
+// dispatch time with TT before PCF on equal times [T4]; summaries of the earliest TT guards.
 module km_sch_held
   import km_pkg::*;
 #(
@@ -13,13 +13,16 @@ module km_sch_held
     output logic [$clog2(HELD_N+1)-1:0] cnt_o,
     output logic head_vld_o,
     output km_sch_pkg::held_t head_o,
-    // earliest entry per guard kind, one cycle behind the list
-    output logic g_res_vld_o,  // reservation guard: TT RESERVE or PCF
+    // earliest TT entry per guard kind, one cycle behind the list; PCFs guard nothing
+    output logic g_res_vld_o,  // reservation guard: TT RESERVE
     output km_sch_pkg::tcmp_t g_res_t_o,
     output logic g_pre_vld_o,  // preemption: TT PREEMPT
     output km_sch_pkg::tcmp_t g_pre_t_o,
-    output logic g_all_vld_o,  // any: guard of a restarting frame [T8]
-    output km_sch_pkg::tcmp_t g_all_t_o
+    output logic g_all_vld_o,  // any TT: guard of a restarting frame [T8]
+    output km_sch_pkg::tcmp_t g_all_t_o,
+    // PCF entries, one cycle behind the list: their line time comes before a later guard
+    output logic [HELD_N-1:0] pcf_vld_o,
+    output km_sch_pkg::tcmp_t [HELD_N-1:0] pcf_t_o
 );
 
   import km_sch_pkg::*;
@@ -108,9 +111,13 @@ module km_sch_held
     g_pre_vld = 1'b0;
     g_res_t   = '0;
     g_pre_t   = '0;
-    g_all_vld = vld_q[0];
-    g_all_t   = ent_q[0].t;
+    g_all_vld = 1'b0;
+    g_all_t   = '0;
     for (int i = HELD_N - 1; i >= 0; i--) begin
+      if (vld_q[i] && !ent_q[i].is_pcf) begin
+        g_all_vld = 1'b1;
+        g_all_t   = ent_q[i].t;
+      end
       if (vld_q[i] && held_guards(ent_q[i])) begin
         g_res_vld = 1'b1;
         g_res_t   = ent_q[i].t;
@@ -146,5 +153,23 @@ module km_sch_held
   assign g_pre_t_o   = g_pre_t_q;
   assign g_all_vld_o = g_all_vld_q;
   assign g_all_t_o   = g_all_t_q;
+
+  logic  [HELD_N-1:0] pcf_vld_q;
+  tcmp_t [HELD_N-1:0] pcf_t_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcf_vld_q <= '0;
+      pcf_t_q   <= '0;
+    end else begin
+      for (int i = 0; i < HELD_N; i++) begin
+        pcf_vld_q[i] <= vld_q[i] && ent_q[i].is_pcf;
+        pcf_t_q[i]   <= ent_q[i].t;
+      end
+    end
+  end
+
+  assign pcf_vld_o = pcf_vld_q;
+  assign pcf_t_o   = pcf_t_q;
 
 endmodule

@@ -1,19 +1,22 @@
 // PCF serializer of km_tt_sched: builds the 60-byte frame (the MAC adds the FCS) from a slot's
-// fields and streams it as eight 64-bit beats. Layout in km_pkg (our format).
+// fields, adds the wait for the line to its transparent clock and streams it as eight 64-bit
+// beats. Layout in km_pkg (our format).
 module km_sch_pcf_tx
   import km_pkg::*;
+  import km_sch_pkg::PCF_WAIT_W;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic           [31:0] ct_marker_i,
-    input  logic           [15:0] pcf_vl_id_i,
-    input  logic           [47:0] station_mac_i,
-    input  logic                  start_i,        // load a frame; only while idle
-    input  km_pcf_fields_t        fields_i,
-    output logic                  busy_o,
-    output logic                  beat_vld_o,
-    input  logic                  beat_rdy_i,
-    output km_beat_t              beat_o
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic           [          31:0] ct_marker_i,
+    input  logic           [          15:0] pcf_vl_id_i,
+    input  logic           [          47:0] station_mac_i,
+    input  logic                            start_i,        // load a frame; only while idle
+    input  km_pcf_fields_t                  fields_i,
+    input  logic           [PCF_WAIT_W-1:0] wait_i,         // launch - dispatch, ns
+    output logic                            busy_o,
+    output logic                            beat_vld_o,
+    input  logic                            beat_rdy_i,
+    output km_beat_t                        beat_o
 );
 
   localparam int FRAME_BYTES = PCF_BYTES - 4;  // no FCS
@@ -22,6 +25,10 @@ module km_sch_pcf_tx
   localparam int BEAT_IDX_W = $clog2(NUM_BEATS);
   localparam int HDR_BYTES = 14;
   localparam int PAYLOAD_BYTES = FRAME_BYTES - HDR_BYTES;  // 46
+  localparam int TC_FRAC_W = 16;  // tc is ns x 2^16
+  localparam int TC_BYTE = HDR_BYTES + 16;  // first (most significant) tc byte in the frame
+  localparam int TC_BEAT = TC_BYTE / BEAT_BYTES;  // first beat that carries tc
+  localparam int TC_HI_W = 64 - TC_FRAC_W - PCF_WAIT_W;
 
   // Byte i of the frame sits in bits [8i+7:8i], first on the wire; fields are big-endian.
   logic [NUM_BEATS*BEAT_BYTES-1:0][7:0] frame;
@@ -51,9 +58,45 @@ module km_sch_pcf_tx
     end
   end
 
+  // tc + wait x 2^16 in two steps: the wait's width with a registered carry, then the top.
+  logic [          63:0] tc_q;
+  logic [PCF_WAIT_W-1:0] wait_q;
+  logic [PCF_WAIT_W-1:0] tc_mid_q;
+  logic                  tc_carry_q;
+  logic [          63:0] tc_sum;
+  logic                  tc_load_q;  // tc and wait loaded: the low step runs
+  logic                  tc_lo_vld_q;  // low step done: the top is added into frame_q
+  logic                  tc_done_q;  // the sum is in frame_q
+
+  assign tc_sum = {tc_q[63-:TC_HI_W] + TC_HI_W'(tc_carry_q), tc_mid_q, tc_q[TC_FRAC_W-1:0]};
+
   always_ff @(posedge clk) begin
     if (start_i && !busy_q) begin
       frame_q <= frame;
+      tc_q    <= fields_i.tc;
+      wait_q  <= wait_i;
+    end else if (tc_lo_vld_q) begin
+      for (int i = 0; i < 8; i++) begin
+        frame_q[TC_BYTE+i] <= tc_sum[8*(7-i)+:8];
+      end
+    end
+    {tc_carry_q, tc_mid_q} <= (PCF_WAIT_W + 1)'(tc_q[TC_FRAC_W+:PCF_WAIT_W]) +
+                              (PCF_WAIT_W + 1)'(wait_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_load_q   <= 1'b0;
+      tc_lo_vld_q <= 1'b0;
+      tc_done_q   <= 1'b0;
+    end else begin
+      tc_load_q   <= start_i && !busy_q;
+      tc_lo_vld_q <= tc_load_q;
+      if (start_i && !busy_q) begin
+        tc_done_q <= 1'b0;
+      end else if (tc_lo_vld_q) begin
+        tc_done_q <= 1'b1;
+      end
     end
   end
 
@@ -75,7 +118,8 @@ module km_sch_pcf_tx
   logic last_beat;
   assign last_beat = beat_idx_q == BEAT_IDX_W'(NUM_BEATS - 1);
   assign busy_o = busy_q;
-  assign beat_vld_o = busy_q;
+  // the beats with tc wait for the sum (two cycles, never seen at one beat per cycle)
+  assign beat_vld_o = busy_q && (tc_done_q || beat_idx_q < BEAT_IDX_W'(TC_BEAT));
   assign beat_o = '{
           data: frame_q[BEAT_BYTES*beat_idx_q+:BEAT_BYTES],
           empty: last_beat ? 3'(LAST_EMPTY) : 3'd0,

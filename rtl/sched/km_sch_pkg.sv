@@ -10,6 +10,7 @@ package km_sch_pkg;
   localparam int DUR_W = 20;  // line time of one frame, ns: up to 1,538 bytes x 80 ns
   localparam int LAT_W = 20;  // latencies and leads, ns
   localparam int SETTLE = 6;  // cycles for the projection and guard pipes before a decision
+  localparam int PCF_WAIT_W = 24;  // a PCF's wait for the line, ns: up to 16.7 ms, saturating
 
   // The MAC packs frames into 8-byte words: a held frame starts on lane 0, and a frame after an
   // idle line follows the partly idle IFG word still in the packer, so either may go up to
@@ -62,9 +63,9 @@ package km_sch_pkg;
     return !t_ge(a.t, b.t) || ((a.t == b.t) && !a.is_pcf && b.is_pcf);
   endfunction
 
-  // PCF slots always use the reservation guard
+  // Only RESERVE entries guard the line; a PCF leaves late instead and carries its wait in tc
   function automatic logic held_guards(held_t a);
-    return a.is_pcf || (a.mode == KM_TTM_RESERVE);
+    return !a.is_pcf && (a.mode == KM_TTM_RESERVE);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

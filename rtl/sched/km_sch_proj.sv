@@ -1,9 +1,12 @@
 // Guards and line projection of km_tt_sched [T2]: earliest dispatch per guard kind, projected
-// start and end of every candidate frame, fit against the guards and a pending commit boundary.
+// start and end of every candidate frame, fit against the guards and a pending commit boundary,
+// and the launch time and line wait of a PCF at the held head.
 module km_sch_proj
   import km_pkg::*;
   import km_sch_pkg::*;
-(
+#(
+    parameter int HELD_N = 4
+) (
     input  logic                               clk,
     input  logic                               rst_n,
     input  km_rate_e                           rate_i,
@@ -13,11 +16,14 @@ module km_sch_proj
     input  km_qhead_t  [  NUM_LOWER-1:0]       qhead_i,
     // held list head and summaries, the pending pop, the walk's next entry
     input  logic                               held_vld_i,
+    input  logic                               held_pcf_i,
     input  tcmp_t                              held_t_i,
     input  km_len_t                            held_len_i,
     input  guard_t                             held_res_i,
     input  guard_t                             held_pre_i,
     input  guard_t                             held_all_i,
+    input  logic       [     HELD_N-1:0]       held_pcf_vld_i,     // PCFs in the held list
+    input  tcmp_t      [     HELD_N-1:0]       held_pcf_t_i,
     input  logic                               pend_vld_i,
     input  tcmp_t                              pend_t_i,
     input  km_ttmode_e                         pend_mode_i,
@@ -49,7 +55,9 @@ module km_sch_proj
     output logic                               held_blocked_o,     // earlier TT not yet held
     output logic                               held_after_held_o,  // waits behind TT or PCF
     output logic                               held_due_o,
-    output logic                               held_nofit_o        // no minimum frame fits
+    output logic                               held_nofit_o,       // no minimum frame fits
+    output tcmp_t                              pcf_launch_o,       // max(dispatch, line free)
+    output logic       [ PCF_WAIT_W-1:0]       pcf_wait_o          // launch - dispatch
 );
 
   localparam int STAB_W = 3;
@@ -94,9 +102,80 @@ module km_sch_proj
     end
   end
 
-  assign guard_res_o = gres_q;
-  assign guard_pre_o = gpre_q;
-  assign guard_all_o = gall_q;
+  // A PCF is not guarded, so a lower frame may push it late, and it may then push a later TT
+  // frame late. Each guard therefore comes forward by the line time (with the lane pad of the
+  // frame after it) of every held PCF before it: count them here, subtract in the fit compare.
+  localparam int PCF_CNT_W = $clog2(HELD_N + 1);
+
+  guard_t                 gres_d_q;
+  guard_t                 gpre_d_q;
+  guard_t                 gall_d_q;
+  logic   [PCF_CNT_W-1:0] nres_q;
+  logic   [PCF_CNT_W-1:0] npre_q;
+  logic   [PCF_CNT_W-1:0] nall_q;
+  tcmp_t                  span_res;
+  tcmp_t                  span_pre;
+  tcmp_t                  span_all;
+  guard_t                 gres_adj_q;
+  guard_t                 gpre_adj_q;
+  guard_t                 gall_adj_q;
+
+  // PCFs strictly before t: on equal times TT goes first [T4]
+  function automatic logic [PCF_CNT_W-1:0] pcf_before(tcmp_t t, logic [HELD_N-1:0] vld,
+                                                      tcmp_t [HELD_N-1:0] pcf_t);
+    logic [PCF_CNT_W-1:0] n;
+    n = '0;
+    for (int i = 0; i < HELD_N; i++) begin
+      n = n + PCF_CNT_W'(vld[i] && !t_ge(pcf_t[i], t));
+    end
+    return n;
+  endfunction
+
+  function automatic tcmp_t pcf_span(logic [PCF_CNT_W-1:0] n, km_rate_e rate);
+    tcmp_t one;
+    tcmp_t span;
+    one  = tcmp_t'(MIN_DUR_NS[rate]) + tcmp_t'(LANE_PAD_NS[rate]);
+    span = '0;
+    for (int k = 0; k < PCF_CNT_W; k++) begin
+      if (n[k]) begin
+        span = span + (one << k);
+      end
+    end
+    return span;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gres_d_q   <= '0;
+      gpre_d_q   <= '0;
+      gall_d_q   <= '0;
+      nres_q     <= '0;
+      npre_q     <= '0;
+      nall_q     <= '0;
+      gres_adj_q <= '0;
+      gpre_adj_q <= '0;
+      gall_adj_q <= '0;
+    end else begin
+      gres_d_q   <= gres_q;
+      gpre_d_q   <= gpre_q;
+      gall_d_q   <= gall_q;
+      nres_q     <= pcf_before(gres_q.t, held_pcf_vld_i, held_pcf_t_i);
+      npre_q     <= pcf_before(gpre_q.t, held_pcf_vld_i, held_pcf_t_i);
+      nall_q     <= pcf_before(gall_q.t, held_pcf_vld_i, held_pcf_t_i);
+      gres_adj_q <= '{gres_d_q.vld, gres_d_q.t - span_res};
+      gpre_adj_q <= '{gpre_d_q.vld, gpre_d_q.t - span_pre};
+      gall_adj_q <= '{gall_d_q.vld, gall_d_q.t - span_all};
+    end
+  end
+
+  assign span_res    = pcf_span(nres_q, rate_i);
+  assign span_pre    = pcf_span(npre_q, rate_i);
+  assign span_all    = pcf_span(nall_q, rate_i);
+
+  // adjusted guards for the preemption trigger and the checker, one cycle after the fits
+  assign guard_res_o = gres_adj_q;
+  assign guard_pre_o = gpre_adj_q;
+  assign guard_all_o = gall_adj_q;
 
   // ---------------------------------------------------------------- line now and line free
   // line_now: when a frame decided now would start on the line, after the PHY FIFO fill,
@@ -109,8 +188,13 @@ module km_sch_proj
   logic              line_now_vld_q;  // line_now follows now from the first cycle after reset
   logic              line_free_vld_q;  // loaded from a valid line_now: time need not start at 0
   tcmp_t             proj_start_q;
+  logic              proj_busy_q;  // proj_start is line_free: the line is taken until then
   logic  [LAT_W-1:0] fill_w;
   tcmp_t             held_end_q;
+  tcmp_t             pcf_end_q;
+  tcmp_t             held_end_sel;
+
+  assign held_end_sel = held_pcf_i ? pcf_end_q : held_end_q;
 
   assign fill_w = LAT_W'(fill_i);
 
@@ -120,6 +204,7 @@ module km_sch_proj
       lat_q        <= '0;
       line_now_q   <= '0;
       proj_start_q <= '0;
+      proj_busy_q  <= 1'b0;
     end else begin
       case (rate_i)
         KM_RATE_1G: fill_q16_q <= fill_w << 10;
@@ -131,6 +216,7 @@ module km_sch_proj
                (LANE_PAD_NS[rate_i] + LAT_W'(SCHED_LAT_NS));
       line_now_q <= now_i + tcmp_t'(lat_q);
       proj_start_q <= (line_free_vld_q && t_ge(line_free_q, line_now_q)) ? line_free_q : line_now_q;
+      proj_busy_q <= line_free_vld_q && t_ge(line_free_q, line_now_q);
     end
   end
 
@@ -145,7 +231,7 @@ module km_sch_proj
       line_now_vld_q  <= 1'b1;
       line_free_vld_q <= line_now_vld_q;
       if (held_start_i) begin
-        line_free_q <= held_end_q;
+        line_free_q <= held_end_sel;
       end else if (lower_start_i) begin
         line_free_q <= end_o[pick_i];
       end else if (abort_i) begin
@@ -211,9 +297,9 @@ module km_sch_proj
         dur_pad_q[c] <= dur[c] + DUR_W'(LANE_PAD_NS[rate_i]);
         end_pad_q[c] <= proj_start_q + tcmp_t'(dur_pad_q[c]);
         if (restart_i[c]) begin
-          fit_q[c] <= !gall_q.vld || t_ge(gall_q.t, end_pad_q[c]);
+          fit_q[c] <= !gall_d_q.vld || t_ge(gall_d_q.t - span_all, end_pad_q[c]);
         end else begin
-          fit_q[c] <= !gres_q.vld || t_ge(gres_q.t, end_pad_q[c]);
+          fit_q[c] <= !gres_d_q.vld || t_ge(gres_d_q.t - span_res, end_pad_q[c]);
         end
         // while a commit is armed nothing lower may run past the boundary (rate change)
         commit_fit_q[c] <= !commit_i.vld || t_ge(commit_i.t, end_q[c]);
@@ -250,7 +336,11 @@ module km_sch_proj
                          (ABORT_TAIL_NS[rate_i] +
                           LAT_W'(ABORT_EARLY_NS + STREAM_LAT_NS + CUT_START_NS));
         cut_end_q[c] <= proj_start_q + tcmp_t'(cut_lead_q[c]);
-        pre_fit_q[c] <= !gpre_q.vld || t_ge(gpre_q.t, end_pad_q[c]) || t_ge(gpre_q.t, cut_end_q[c]);
+        pre_fit_q[c] <= !gpre_d_q.vld || t_ge(
+            gpre_d_q.t - span_pre, end_pad_q[c]
+        ) || t_ge(
+            gpre_d_q.t - span_pre, cut_end_q[c]
+        );
       end
     end
   end
@@ -293,7 +383,7 @@ module km_sch_proj
     end else begin
       if (held_start_i) begin
         last_held_vld_q <= 1'b1;
-        last_held_end_q <= held_end_q;
+        last_held_end_q <= held_end_sel;
       end else if (t_ge(now_i, last_held_end_q)) begin
         last_held_vld_q <= 1'b0;
       end
@@ -309,6 +399,47 @@ module km_sch_proj
       h_nofit_q <= held_vld_i && !t_ge(held_t_i, min_end_q);
     end
   end
+
+  // ---------------------------------------------------------------- PCF launch
+  // A PCF is not guarded: once due it goes ahead of lower frames not yet started, and leaves at
+  // max(dispatch, line free). After a frame on the line it starts on lane 0, up to the lane pad
+  // after line_free; on an idle line proj_start already has the pad. The PHY hold makes that an
+  // exact time, and the wait goes into its transparent clock. Launch, wait and end come from one
+  // pipeline slot, so the launch event, tc and line_free agree.
+  tcmp_t                  pcf_start_q;
+  tcmp_t                  pcf_diff;
+  tcmp_t                  pcf_launch_q;
+  logic  [PCF_WAIT_W-1:0] pcf_wait_q;
+  tcmp_t                  pcf_launch_d_q;
+  logic  [PCF_WAIT_W-1:0] pcf_wait_d_q;
+
+  assign pcf_diff = pcf_start_q - held_t_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pcf_start_q    <= '0;
+      pcf_launch_q   <= '0;
+      pcf_wait_q     <= '0;
+      pcf_launch_d_q <= '0;
+      pcf_wait_d_q   <= '0;
+      pcf_end_q      <= '0;
+    end else begin
+      pcf_start_q <= proj_start_q + (proj_busy_q ? tcmp_t'(LANE_PAD_NS[rate_i]) : '0);
+      if (pcf_diff[TCMP_W-1]) begin  // line free before dispatch: leaves on time
+        pcf_launch_q <= held_t_i;
+        pcf_wait_q   <= '0;
+      end else begin
+        pcf_launch_q <= pcf_start_q;
+        pcf_wait_q   <= (pcf_diff[TCMP_W-2:PCF_WAIT_W] != '0) ? '1 : pcf_diff[PCF_WAIT_W-1:0];
+      end
+      pcf_launch_d_q <= pcf_launch_q;
+      pcf_wait_d_q   <= pcf_wait_q;
+      pcf_end_q      <= pcf_launch_q + tcmp_t'(dur[NUM_LOWER]);
+    end
+  end
+
+  assign pcf_launch_o      = pcf_launch_d_q;
+  assign pcf_wait_o        = pcf_wait_d_q;
 
   assign held_late_o       = h_late_q;
   assign held_blocked_o    = h_blk_q;

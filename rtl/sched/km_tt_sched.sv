@@ -217,7 +217,7 @@ module km_tt_sched
         ins_q <= '{
             t: sync_sch_slot_i.dispatch_ns[TCMP_W-1:0],
             is_pcf: 1'b1,
-            mode: KM_TTM_RESERVE,
+            mode: KM_TTM_SHUFFLE,  // not guarded; leaves late with its wait in tc
             head: '0,
             len: km_len_t'(PCF_LEN),
             vl: '0,
@@ -229,11 +229,13 @@ module km_tt_sched
 
 
   // ---------------------------------------------------------------- held list
-  logic   held_vld;
-  held_t  held;
+  logic held_vld;
+  held_t held;
   guard_t held_res;
   guard_t held_pre;
   guard_t held_all;
+  logic [HELD_N-1:0] held_pcf_vld;
+  tcmp_t [HELD_N-1:0] held_pcf_t;
 
   km_sch_held #(
       .HELD_N(HELD_N)
@@ -251,7 +253,9 @@ module km_tt_sched
       .g_pre_vld_o(held_pre.vld),
       .g_pre_t_o  (held_pre.t),
       .g_all_vld_o(held_all.vld),
-      .g_all_t_o  (held_all.t)
+      .g_all_t_o  (held_all.t),
+      .pcf_vld_o  (held_pcf_vld),
+      .pcf_t_o    (held_pcf_t)
   );
 
   // ---------------------------------------------------------------- commit boundary
@@ -267,27 +271,31 @@ module km_tt_sched
   );
 
   // ---------------------------------------------------------------- guards and projection [T2]
-  tcmp_t                  line_now;
-  tcmp_t                  proj_start;
-  guard_t                 guard_res;
-  guard_t                 guard_pre;
-  guard_t                 guard_all;
-  logic                   rate_chg;
-  logic   [NUM_LOWER-1:0] cand_stable;
-  tcmp_t  [NUM_LOWER-1:0] end_t;
-  tcmp_t  [NUM_LOWER-1:0] end_pad_t;
-  logic   [NUM_LOWER-1:0] fit;
-  logic   [NUM_LOWER-1:0] commit_fit;
-  logic   [NUM_LOWER-1:0] preempt_fit;
-  logic   [NUM_LOWER-1:0] restart;  // aborted: restarts under reservation [T8]
-  logic                   held_late;
-  logic                   held_blocked;
-  logic                   held_after_held;
-  logic                   held_due;
-  logic                   held_nofit;
-  tcmp_t                  line_tail;
+  tcmp_t                   line_now;
+  tcmp_t                   proj_start;
+  guard_t                  guard_res;
+  guard_t                  guard_pre;
+  guard_t                  guard_all;
+  logic                    rate_chg;
+  logic   [ NUM_LOWER-1:0] cand_stable;
+  tcmp_t  [ NUM_LOWER-1:0] end_t;
+  tcmp_t  [ NUM_LOWER-1:0] end_pad_t;
+  logic   [ NUM_LOWER-1:0] fit;
+  logic   [ NUM_LOWER-1:0] commit_fit;
+  logic   [ NUM_LOWER-1:0] preempt_fit;
+  logic   [ NUM_LOWER-1:0] restart;  // aborted: restarts under reservation [T8]
+  logic                    held_late;
+  logic                    held_blocked;
+  logic                    held_after_held;
+  logic                    held_due;
+  logic                    held_nofit;
+  tcmp_t                   line_tail;
+  tcmp_t                   pcf_launch;
+  logic   [PCF_WAIT_W-1:0] pcf_wait;
 
-  km_sch_proj u_proj (
+  km_sch_proj #(
+      .HELD_N(HELD_N)
+  ) u_proj (
       .clk              (clk),
       .rst_n            (rst_n),
       .rate_i           (rate),
@@ -296,11 +304,14 @@ module km_tt_sched
       .fill_i           (phy_sch_fill_i),
       .qhead_i          (buf_sch_qhead_i),
       .held_vld_i       (held_vld),
+      .held_pcf_i       (held.is_pcf),
       .held_t_i         (held.t),
       .held_len_i       (held.len),
       .held_res_i       (held_res),
       .held_pre_i       (held_pre),
       .held_all_i       (held_all),
+      .held_pcf_vld_i   (held_pcf_vld),
+      .held_pcf_t_i     (held_pcf_t),
       .pend_vld_i       (pend_vld),
       .pend_t_i         (pend_t_q),
       .pend_mode_i      (pend_mode_q),
@@ -330,7 +341,9 @@ module km_tt_sched
       .held_blocked_o   (held_blocked),
       .held_after_held_o(held_after_held),
       .held_due_o       (held_due),
-      .held_nofit_o     (held_nofit)
+      .held_nofit_o     (held_nofit),
+      .pcf_launch_o     (pcf_launch),
+      .pcf_wait_o       (pcf_wait)
   );
 
   // ---------------------------------------------------------------- settle
@@ -402,8 +415,8 @@ module km_tt_sched
 
   assign held_ready = held_vld && !held_blocked && launch_room;
   // A held frame leaves only when due, so an idle line stays open for lower frames until
-  // then; a guarded one (RESERVE, PCF) also once no minimum lower frame fits before it.
-  // SHUFFLE and PREEMPT heads, once due, go ahead of any lower frame.
+  // then; a RESERVE one also once no minimum lower frame fits before it. SHUFFLE, PREEMPT and
+  // PCF heads, once due, go ahead of any lower frame not yet started.
   assign held_go = held_guards(held) ? (held_due || held_nofit) && (lower_ok == '0) : held_due;
 
   always_comb begin
@@ -439,8 +452,12 @@ module km_tt_sched
 
   // ---------------------------------------------------------------- launch [T1]
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker: one step per held frame
-  logic launch_step;
+  logic  launch_step;
   /* verilator lint_on UNUSEDSIGNAL */
+  tcmp_t launch_t;
+
+  // a PCF leaves at max(dispatch, line free); TT frames keep their dispatch time
+  assign launch_t = held.is_pcf ? pcf_launch : held.t;
 
   km_sch_launch #(
       .DEPTH(HELD_N)
@@ -450,7 +467,7 @@ module km_tt_sched
       .launch_comp_i(host_all_regs_i.launch_comp),
       .now_i        (now),
       .push_i       (go_held),
-      .push_t_i     (held.t),
+      .push_t_i     (launch_t),
       .push_rate_i  (rate),
       .room_o       (launch_room),
       .step_o       (launch_step),
@@ -548,6 +565,7 @@ module km_tt_sched
       .station_mac_i(host_all_regs_i.station_mac),
       .start_i      (pcf_start),
       .fields_i     (held.pcf),
+      .wait_i       (pcf_wait),
       .busy_o       (pcf_busy),
       .beat_vld_o   (pcf_vld),
       .beat_rdy_i   (pcf_rdy),

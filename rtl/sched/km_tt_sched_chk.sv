@@ -3,35 +3,41 @@ module km_tt_sched_chk
   import km_pkg::*;
   import km_sch_pkg::*;
 (
-    input logic                       clk,
+    input logic                              clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
-    input logic                       rst_n,
+    input logic                              rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                       sch_buf_ttpop_vld_o,
-    input logic                       buf_sch_ttpop_rdy_i,
-    input km_tt_pop_t                 sch_buf_ttpop_o,
-    input logic                       sch_buf_cmd_vld_o,
-    input logic                       buf_sch_cmd_rdy_i,
-    input km_rd_cmd_t                 sch_buf_cmd_o,
-    input logic                       sch_txm_beat_vld_o,
-    input logic                       txm_sch_beat_rdy_i,
-    input km_beat_t                   sch_txm_beat_o,
-    input logic                       sch_txm_abort_o,
-    input logic                       go_held,
-    input logic                       go_lower,
-    input logic                       go_drop,
-    input logic                       launch_step,
-    input logic       [NUM_LOWER-1:0] restart,
-    input guard_t                     guard_res,
-    input guard_t                     guard_all,
-    input logic                       pcf_busy,
-    input logic                       tx_pcf,
-    input km_rate_e                   rate,
-    input tcmp_t                      held_dispatch,
-    input tcmp_t                      proj_start,
-    input guard_t                     commit_bnd,
-    input tcmp_t      [NUM_LOWER-1:0] end_all,
-    input logic       [  LOWER_W-1:0] pick
+    input logic                              sch_buf_ttpop_vld_o,
+    input logic                              buf_sch_ttpop_rdy_i,
+    input km_tt_pop_t                        sch_buf_ttpop_o,
+    input logic                              sch_buf_cmd_vld_o,
+    input logic                              buf_sch_cmd_rdy_i,
+    input km_rd_cmd_t                        sch_buf_cmd_o,
+    input logic                              sch_txm_beat_vld_o,
+    input logic                              txm_sch_beat_rdy_i,
+    input km_beat_t                          sch_txm_beat_o,
+    input logic                              sch_txm_abort_o,
+    input logic                              go_held,
+    input logic                              go_lower,
+    input logic                              go_drop,
+    input logic                              launch_step,
+    input logic       [ NUM_LOWER-1:0]       restart,
+    input guard_t                            guard_res,
+    input guard_t                            guard_all,
+    input logic                              pcf_busy,
+    input logic                              tx_pcf,
+    input km_rate_e                          rate,
+    input tcmp_t                             held_dispatch,
+    input tcmp_t                             proj_start,
+    input guard_t                            commit_bnd,
+    input tcmp_t      [ NUM_LOWER-1:0]       end_all,
+    input logic       [   LOWER_W-1:0]       pick,
+    input tcmp_t                             now,
+    input logic       [  NUM_RATE-1:0][15:0] launch_comp,
+    input logic                              held_is_pcf,
+    input logic       [          63:0]       held_tc,
+    input tcmp_t                             launch_t,
+    input logic       [PCF_WAIT_W-1:0]       pcf_wait
 );
 
   localparam int CNT_W = 16;
@@ -138,6 +144,92 @@ module km_tt_sched_chk
     (pushed_q - launched_q) <= CNT_W'(HELD_N) && !(launch_step && pushed_q == launched_q))
   else $error("km_tt_sched: launch steps and held frames disagree");
 
+  // ---------------------------------------------------------------- PCF launch and tc
+  localparam int CORE_NS = 2;  // the launch step shows one core cycle after its compare
+  localparam int TC_FRAC_W = 16;
+  localparam int TC_BYTE = 30;  // frame byte of the most significant tc byte: header 14 + 16
+  localparam int PTR_W = $clog2(HELD_N);
+
+  // A PCF leaves at max(dispatch, line free), and its wait is what the serializer adds to tc.
+  a_pcf_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) go_held && held_is_pcf |-> t_ge(
+      launch_t, held_dispatch
+  ) && (launch_t - held_dispatch) == tcmp_t'(pcf_wait) && pcf_wait != '1)
+  else $error("km_tt_sched: PCF launch before its dispatch, or wait and launch disagree");
+
+  // The launch event of a PCF is still ahead when it is pushed, so the PHY hold, not the line,
+  // sets its start.
+  a_pcf_launch_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) go_held && held_is_pcf |-> !t_ge(
+      now, launch_t - tcmp_t'(launch_comp[rate]) - tcmp_t'(CORE_NS)
+  ))
+  else $error("km_tt_sched: PCF pushed after its launch event was due");
+
+  // Launch steps come in push order; a PCF's step comes in the first cycle its time is reached.
+  tcmp_t [HELD_N-1:0] step_t_q;
+  logic  [HELD_N-1:0] step_pcf_q;
+  tcmp_t              now_prev_q;
+  tcmp_t              step_t;
+
+  assign step_t = step_t_q[launched_q[PTR_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_t_q   <= '0;
+      step_pcf_q <= '0;
+      now_prev_q <= '0;
+    end else begin
+      now_prev_q <= now;
+      if (go_held) begin
+        step_t_q[pushed_q[PTR_W-1:0]]   <= launch_t - tcmp_t'(launch_comp[rate]) - tcmp_t'(CORE_NS);
+        step_pcf_q[pushed_q[PTR_W-1:0]] <= held_is_pcf;
+      end
+    end
+  end
+
+  a_pcf_step_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_step && step_pcf_q[launched_q[PTR_W-1:0]] |-> t_ge(
+      now, step_t
+  ) && !t_ge(
+      now_prev_q, step_t
+  ))
+  else $error("km_tt_sched: PCF launch step not at launch - launch_comp");
+
+  // The tc bytes on the MAC stream are the slot's tc plus (launch - dispatch) x 2^16.
+  logic [63:0] tc_want_q;
+  logic [63:0] tc_seen_q;
+  logic [ 2:0] pcf_beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_want_q  <= '0;
+      tc_seen_q  <= '0;
+      pcf_beat_q <= '0;
+    end else begin
+      if (go_held && held_is_pcf) begin
+        tc_want_q <= held_tc + (64'(launch_t - held_dispatch) << TC_FRAC_W);
+      end
+      if (tx_pcf && sch_txm_beat_vld_o && txm_sch_beat_rdy_i) begin
+        pcf_beat_q <= sch_txm_beat_o.eop ? '0 : pcf_beat_q + 3'd1;
+        for (int j = 0; j < 8; j++) begin
+          if (8 * int'(pcf_beat_q) + j >= TC_BYTE && 8 * int'(pcf_beat_q) + j < TC_BYTE + 8) begin
+            tc_seen_q[8*(7-(8*int'(pcf_beat_q)+j-TC_BYTE))+:8] <= sch_txm_beat_o.data[8*j+:8];
+          end
+        end
+      end
+    end
+  end
+
+  a_pcf_tc :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      tx_pcf && sch_txm_beat_vld_o && txm_sch_beat_rdy_i && sch_txm_beat_o.eop
+  ) |-> tc_seen_q == tc_want_q)
+  else $error("km_tt_sched: PCF tc %h, want %h", tc_seen_q, tc_want_q);
+
+  c_pcf_late :
+  cover property (@(posedge clk) disable iff (!rst_n) go_held && held_is_pcf && pcf_wait != '0);
+
   a_pcf_busy :
   assert property (@(posedge clk) disable iff (!rst_n) tx_pcf |-> pcf_busy)
   else $error("km_tt_sched: PCF state without a PCF frame");
@@ -176,5 +268,11 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .proj_start         (proj_start),
     .commit_bnd         (commit_bnd),
     .end_all            (end_t),
-    .pick               (pick)
+    .pick               (pick),
+    .now                (now),
+    .launch_comp        (host_all_regs_i.launch_comp),
+    .held_is_pcf        (held.is_pcf),
+    .held_tc            (held.pcf.tc),
+    .launch_t           (launch_t),
+    .pcf_wait           (pcf_wait)
 );
