@@ -81,7 +81,8 @@ rxm_ing                             km_rxmac_t           beats without FCS, SFD 
 ing_buf_rsv/wr/fin                  km_rxw_*             reserve at sop, write at line rate, keep or free
 ing_red / red_buf                   km_rxdesc_t/deliv_t  accepted frames, delivery verdict
 ing_sync_pcf                        km_pcf_rx_t          well-formed PCF with its SFD stamp
-sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispatch time
+sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispatch time, or behind the line
+                                                         with the wait added to tc (no guard)
 all_sta_evt[c], all_sta_vlevt       km_port/vl_evt_t     counter events
 ==================================  ===================  ===================================================
 

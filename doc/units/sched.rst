@@ -29,11 +29,12 @@ module         does
 km_sch_walk    dispatch RAMs (offset; mode and VL), counts, table bus, the walk one entry ahead
 km_sch_held    held list: sorted insert in one cycle, pop of the head, earliest guard per kind
 km_sch_dur     line time of one frame at a rate: (8 + max(len, 60) + 4 + 12) x byte time
-km_sch_proj    guards, line_now and line_free, projected ends, fits, held head due / no-fit
+km_sch_proj    guards, line_now and line_free, projected ends, fits, held head due / no-fit,
+               PCF launch and wait
 km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks
 km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle per clock
 km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
-km_sch_pcf_tx  60-byte PCF from slot fields and registers, eight beats
+km_sch_pcf_tx  60-byte PCF from slot fields and registers, tc + wait, eight beats
 km_sch_pkg     held entry type, wrap-safe compare, ordering helpers
 ============== ==================================================================================
 
@@ -52,8 +53,8 @@ Decision, in any idle cycle once guards have settled for 6 cycles after the last
 ==== ==================================================================================
 1    held head, if no earlier or equal TT entry is still pending and it is due:
      ``proj_start + margin >= dispatch`` (margin: one word time + 40 ns; 47, 104, 680 ns);
-     a RESERVE or PCF head also once no minimum frame (84 bytes) fits before it, and only
-     when no lower frame fits; SHUFFLE and PREEMPT heads go ahead of lower frames when due
+     a RESERVE head also once no minimum frame (84 bytes) fits before it, and only when no
+     lower frame fits; SHUFFLE, PREEMPT and PCF heads go ahead of lower frames when due
 2    a lower head over HOL_TIMEOUT: read command with drop, counted ``hol_drop`` [T8]
 3    RC0 > RC1 > RC2 > RC3 > BE (not while paused), each only if it fits
 ==== ==================================================================================
@@ -64,8 +65,8 @@ in the held list, not in the PHY).
 
 A lower frame fits when all of these hold:
 
-- ``proj_start + dur + pad <= guard``: the earliest RESERVE or PCF dispatch (held, pending or
-  next in the walk); for a frame aborted before, the earliest of any mode [T8];
+- ``proj_start + dur + pad <= guard``: the earliest RESERVE dispatch (held, pending or next in
+  the walk); for a frame aborted before, the earliest TT dispatch of any mode [T8];
 - before the earliest PREEMPT dispatch it either ends (with the pad), or can still be cut in time:
   ``proj_start + len x 0.297 + abort tail + 64 ns <= dispatch`` (see preemption);
 - while a commit is armed, ``proj_start + dur <=`` the start of the target communication
@@ -78,6 +79,26 @@ may wait up to 7 bytes after the frame before it, and a frame after an idle line
 the partly idle IFG word left in the packer; one byte covers the PHY clock phase. A held frame starts at
 ``max(proj_start, dispatch)`` and sets ``line_free`` to its end [T2]. Word time in 1/16 ns
 (103, 1024, 10240), byte time in 1/256 ns (205, 2048, 20480), both rounded up.
+
+Every guard (RESERVE, PREEMPT, any) comes forward by ``n x span``: ``n`` held PCFs before it
+(TT first on equal times), ``span`` = a PCF's line time plus the lane pad (75, 736, 7360 ns).
+A lower frame may push those PCFs late, and they must still end before the TT frame.
+
+PCF. A PCF has no guard: a lower frame may start although it is still on the line at the
+PCF's dispatch. Once due, the PCF goes ahead of every lower frame not yet started and never
+aborts one. It leaves at an exact time, held in the PHY like TT:
+
+::
+
+  launch = max(dispatch, line_free + pad)    pad only after a frame on the line (lane 0 start)
+  wait   = launch − dispatch                 24 bits of ns, saturating (asserted never)
+  tc     = slot tc + wait x 2^16             in the serializer: wait-wide add, then the carry
+
+The launch event and ``line_free`` use the same launch. An idle line gives ``wait`` 0; behind a
+lower frame, a held TT frame or another PCF the rule is the same. Pipeline: ``line_free + pad``,
+then the max and the difference, then the end; the serializer loads tc and wait at start, adds
+in the next two cycles and holds the beats with tc (beat 3 on) until then, which at one beat per
+cycle never stalls.
 
 Preemption. The last lower frame started is tracked until its done. An aborted frame's
 remaining beats still go to the MAC, which discards them at one per cycle up to the eop (every
@@ -105,8 +126,8 @@ a new origin) restarts the steps, and meanwhile the boundary is early, which onl
 frames back for a few cycles. Held frames are not limited by it.
 
 Launch [T1]. Each held frame pushed gets one entry in the launch queue with its rate; at
-``dispatch − launch_comp[rate]`` (compensated for the one-cycle step) the Gray count of that
-adapter steps. The queue runs whatever sync does. ``tt_late`` counts a TT frame pushed when its
+``dispatch − launch_comp[rate]`` (a PCF: its ``launch``; compensated for the one-cycle step)
+the Gray count of that adapter steps. The queue runs whatever sync does. ``tt_late`` counts a TT frame pushed when its
 projected start is past dispatch behind a TT or PCF frame; behind a lower frame in SHUFFLE mode
 it is late by design and not counted.
 
@@ -122,8 +143,11 @@ path (about 200 ns at 10 Gbit/s); ``hol_timeout`` 0 turns the HOL drop off.
 
 Limits:
 
-- A PCF slot is guarded from the cycle it is handed over: slots must come at least one longest
-  frame at the port rate before their dispatch.
+- A held PCF brings guards forward only from the cycle it is handed over: a slot handed over
+  after a lower frame started can make a RESERVE or PREEMPT entry just after it late. Slots
+  should still come at least one longest frame at the port rate before their dispatch.
+- A late PCF's wait is measured from the projected line end, so it includes the projection's
+  margins: in the unit bench up to about 120 ns after the real line end at 10 Gbit/s.
 - One TT pop is in flight at a time (a few cycles against at least 67 ns per TT frame at
   10 Gbit/s).
 - The projection rounds word and byte times up and adds 48 ns and the lane pad: guards are a
@@ -180,7 +204,10 @@ overfilled, one launch step per held frame, no lower frame inside its guard (on 
 was computed from, one cycle before the start), no lower frame
 past an armed commit boundary, no held frame pushed while a minimum frame still fits before it,
 the commit boundary never after the true one (by multiply, checker only), an abort only for a
-tracked frame at the MAC, once, one start per decision, output FIFO and credits of the shaper.
+tracked frame at the MAC, once, one start per decision, output FIFO and credits of the shaper;
+a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
+still ahead when it is pushed and stepped in the first cycle its time is reached, and the tc
+bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``.
 Private smoke benches, not part of the suite, ran on both configurations with the checkers
 on: table load and read-back, RESERVE, PREEMPT with abort, SHUFFLE late, TT behind TT
 (``tt_late``), TT before PCF on equal times, a commit to the shadow bank at a named cycle, HOL
@@ -200,6 +227,10 @@ pad, frames after a lower frame started up to 7 bytes late (1G: 43 to 89 ns, cou
 of lower frames whose projection began from an idle line), and a PREEMPT slot after a lower
 frame that just fitted was 27 ns late.
 
-The unit bench (``make run_unit_tt_sched``, seed 5, second pass seed 15) measures a held start
-error of 0 ps at all three rates and fails one check at 1 Gbit/s: a queue 1 frame started over a
-queue 0 frame that the bench projects to fit before the next guard (not yet diagnosed).
+The unit bench (``make run_unit_tt_sched``, seed 5, second pass seed 15) passed before PCFs lost
+their guard. Since then it fails only its PCF checks written for the guarded rule: tc bytes
+other than the static send delay, a PCF late behind a lower frame, a lower frame projected past
+a PCF dispatch, and a late PCF that does not start right after the real line end (it waits for
+the projected one). With a raised error limit and its trace, each of its 51 PCFs (45 late; at
+most 1.1 us at 10G, 2.0 us at 1G, 54.7 us at 100M) started at dispatch plus its tc increment,
+within the bench's 2 to 3 ns trace offset of on-time frames, and every TT check passed.

@@ -131,18 +131,20 @@ module km_sch_proj
     return n;
   endfunction
 
-  function automatic tcmp_t pcf_span(logic [PCF_CNT_W-1:0] n, km_rate_e rate);
-    tcmp_t one;
-    tcmp_t span;
-    one  = tcmp_t'(MIN_DUR_NS[rate]) + tcmp_t'(LANE_PAD_NS[rate]);
-    span = '0;
-    for (int k = 0; k < PCF_CNT_W; k++) begin
-      if (n[k]) begin
-        span = span + (one << k);
+  // n x (PCF line time + lane pad) per rate, a constant table
+  typedef logic [HELD_N:0][NUM_RATE-1:0][LAT_W-1:0] span_table_t;
+
+  function automatic span_table_t span_table();
+    span_table_t table_v;
+    for (int n = 0; n <= HELD_N; n++) begin
+      for (int r = 0; r < NUM_RATE; r++) begin
+        table_v[n][r] = LAT_W'(n * (int'(MIN_DUR_NS[r]) + int'(LANE_PAD_NS[r])));
       end
     end
-    return span;
+    return table_v;
   endfunction
+
+  localparam span_table_t PCF_SPAN_NS = span_table();
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,9 +170,9 @@ module km_sch_proj
     end
   end
 
-  assign span_res    = pcf_span(nres_q, rate_i);
-  assign span_pre    = pcf_span(npre_q, rate_i);
-  assign span_all    = pcf_span(nall_q, rate_i);
+  assign span_res    = tcmp_t'(PCF_SPAN_NS[nres_q][rate_i]);
+  assign span_pre    = tcmp_t'(PCF_SPAN_NS[npre_q][rate_i]);
+  assign span_all    = tcmp_t'(PCF_SPAN_NS[nall_q][rate_i]);
 
   // adjusted guards for the preemption trigger and the checker, one cycle after the fits
   assign guard_res_o = gres_adj_q;
