@@ -147,7 +147,9 @@ Limits:
   after a lower frame started can make a RESERVE or PREEMPT entry just after it late. Slots
   should still come at least one longest frame at the port rate before their dispatch.
 - A late PCF's wait is measured from the projected line end, so it includes the projection's
-  margins: in the unit bench up to about 120 ns after the real line end at 10 Gbit/s.
+  margins (FIFO fill, path latency, 48 ns, the pad, an abort tail): in the unit bench it
+  started up to 0.12 us after the real line end at 10G, 0.66 us at 1G and 5.9 us at 100M (both
+  after an abort).
 - One TT pop is in flight at a time (a few cycles against at least 67 ns per TT frame at
   10 Gbit/s).
 - The projection rounds word and byte times up and adds 48 ns and the lane pad: guards are a
