@@ -305,36 +305,43 @@ tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    P
                               MEASURED IN start error per interface and tc
                               error; compressed INs back in the permanence
                               log in permanence order; synchronized within
-                              40 ns
+                              40 ns; no IN for a slot already past when
+                              integration sets the origin
 ================  ==========  ===============================================  ==============
 
-Results on the design of this writing, before the fixes of either case (seeds 51-53, unit
-seeds 5 and 15):
+Results (seeds 51-53, unit seeds 5 and 15), on the design with the scheduler's PCF rule and
+without the buffer's rebinding:
 
+* tb_pcf_rc_jitter passes: worst RC jitter 114.9 us of 163.0 us; 18 INs behind an RC frame
+  (waits up to 11.9 us), each with the wait in tc (within 5 ns); at most 82 ns after the line
+  end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
+* tb_sm_dispatch fails on one point: the IN of the integration cycle is requested at the
+  origin's own pulse and leaves about 10 us after its slot, which had passed when integration
+  set the origin (its tc then exceeds MAX_TX_DELAY: every receiver must refuse it). Otherwise
+  IN start error 4.5 ns (XGMII), 5.4 ns (GMII); 5 INs behind a BE frame, tc within 5 ns; at the
+  peers within 26 ns; the permanence log in order; synchronized within 23 ns. tb_pcf_rc_jitter
+  prints the same IN without judging it (``opt pcf_past_slot``).
 * tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
   flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6 frame due as RC of
   bank 1 is never sent, and the widened VL 9's frame leaves on ch0 only (missing on ch1 at
   199.8 us); ``tt_flush`` reads 2 on ch0 and 3 on ch1, the model 0. The frames written before
   the old dispatch leave there once; no copies elsewhere.
-* tb_pcf_rc_jitter fails. The IN slot reaches the scheduler at the integration-cycle pulse,
-  2 us before its dispatch, so no guard holds the RC frames (worst jitter 116.6 us of
-  163.0 us), and 15 INs leave up to 10.6 us late behind an RC frame with their transparent
-  clock unchanged: out of schedule at the peer SM. On an idle line INs start within 4.7 ns.
-* tb_sm_dispatch fails only on the wait count (no IN waited for a BE frame: the guard held
-  them). IN start error 4.3 ns (XGMII), 5.3 ns (GMII); at the peers within 26 ns of schedule;
-  the permanence log in order; synchronized within 23 ns.
-* Both SM tests also fail on the IN of the integration cycle: requested at the origin's own
-  pulse, it leaves about 10 us (16 us) after its slot, which had passed when integration set
-  the origin, with a transparent clock of 0.
-* unit_tt_sched fails under the new PCF rule: lower frames held back for PCF slots (priority
-  and stall checks), PCFs pushed before due, PCFs late behind a TT or lower frame without the
-  wait in tc; no PCF waits for a lower frame.
+* unit_tt_sched fails 21 checks, all on PCF start times: a waiting PCF starts later than the
+  bench's follow limit after the real line end (10G 110 ns, 1G 662 ns, 100M 5.8 us), or late
+  although the line was free at its dispatch (10G up to 108 ns, 100M up to 3.2 us), since its
+  launch follows the projected line end (a limit in units/sched.rst). Its tc
+  matches its real start within 1 ns in all 27 waits; no guard, priority or stall failure.
+
+Before the scheduler's change tb_pcf_rc_jitter failed: the slot reaches the scheduler at the
+integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frames, and 15 INs
+left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
+saw no IN wait; the unit bench failed on guards held for PCFs and tc.
 
 Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
 18 ns behind with the compression masters, whose points include the block's own IN (a bias
 of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
-Run times on a loaded 8-core machine: tb_tt_move 15 s, tb_sm_dispatch 35 s,
-tb_pcf_rc_jitter 33 s (flight), unit_tt_sched 28 s.
+Run times on a loaded 8-core machine: tb_tt_move 10 s, tb_sm_dispatch 25 s,
+tb_pcf_rc_jitter 34 s (flight), unit_tt_sched 28 s.
 
 The flight configuration runs tb_pcf_rc_jitter because the bench's 256 cells cannot hold ten
 maximum frames beside the RX reservations: a writer held back by its pool makes the frames

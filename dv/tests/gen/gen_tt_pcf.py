@@ -161,6 +161,7 @@ def gen_sm_dispatch():
     c.opt("bp_tx", 10)
     c.opt("pcf_check", 1)
     c.opt("pcf_wait_min", 3)
+    c.opt("pcf_past_slot", 1)  # no IN for a slot already past when integration sets the origin
     c.opt("host_sync", 4)
     c.opt("sync_after", 20)
     c.opt("perm_log", 16)
