@@ -1,6 +1,7 @@
 // Properties of km_sch_held, shared by the SymbiYosys proof and the Verilator random run.
 // Written from the scheduler spec: sorted by dispatch time, TT first on equal times, count within
-// capacity, no entry lost or duplicated, earliest guard per kind one cycle behind the list.
+// capacity, no entry lost or duplicated, earliest TT guard per kind and the PCF entries one cycle
+// behind the list (PCFs guard nothing).
 module km_sch_held_fv
   import km_pkg::*;
   import km_sch_pkg::*;
@@ -24,6 +25,8 @@ module km_sch_held_fv
     input tcmp_t g_pre_t_o,
     input logic g_all_vld_o,
     input tcmp_t g_all_t_o,
+    input logic [HELD_N-1:0] pcf_vld_o,
+    input tcmp_t [HELD_N-1:0] pcf_t_o,
     // list state
     input held_t [HELD_N-1:0] ent_q,
     input logic [HELD_N-1:0] vld_q
@@ -44,27 +47,33 @@ module km_sch_held_fv
   endfunction
 
   function automatic logic res_guard(held_t a);
-    return a.is_pcf || (a.mode == KM_TTM_RESERVE);
+    return !a.is_pcf && (a.mode == KM_TTM_RESERVE);
   endfunction
 
   function automatic logic pre_guard(held_t a);
     return !a.is_pcf && (a.mode == KM_TTM_PREEMPT);
   endfunction
 
+  function automatic logic [HELD_N-1:0][TCMP_W-1:0] expand(logic [HELD_N-1:0] v);
+    for (int i = 0; i < HELD_N; i++) expand[i] = v[i] ? '1 : '0;
+  endfunction
+
   // ---------------------------------------------------------------- reference state
-  logic  [CNT_W-1:0] ref_cnt_q;  // inserts minus pops
-  logic  [CNT_W-1:0] watch_cnt_q;  // copies of watch inserted minus popped
-  logic  [CNT_W-1:0] watch_held;  // copies of watch in the list
-  logic              exp_res_vld_q;
-  logic              exp_pre_vld_q;
-  logic              exp_all_vld_q;
-  tcmp_t             exp_res_t_q;
-  tcmp_t             exp_pre_t_q;
-  tcmp_t             exp_all_t_q;
-  logic              sorted;
-  logic              head_first;
-  logic              compact;
-  logic              in_window;
+  logic  [ CNT_W-1:0] ref_cnt_q;  // inserts minus pops
+  logic  [ CNT_W-1:0] watch_cnt_q;  // copies of watch inserted minus popped
+  logic  [ CNT_W-1:0] watch_held;  // copies of watch in the list
+  logic               exp_res_vld_q;
+  logic               exp_pre_vld_q;
+  logic               exp_all_vld_q;
+  tcmp_t              exp_res_t_q;
+  tcmp_t              exp_pre_t_q;
+  tcmp_t              exp_all_t_q;
+  logic  [HELD_N-1:0] exp_pcf_vld_q;
+  tcmp_t [HELD_N-1:0] exp_pcf_t_q;
+  logic               sorted;
+  logic               head_first;
+  logic               compact;
+  logic               in_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +129,7 @@ module km_sch_held_fv
         pre_vld = 1'b1;
         pre_t   = ent_q[i].t;
       end
-      if (vld_q[i] && (!all_vld || (t_off < offset(all_t)))) begin
+      if (vld_q[i] && !ent_q[i].is_pcf && (!all_vld || (t_off < offset(all_t)))) begin
         all_vld = 1'b1;
         all_t   = ent_q[i].t;
       end
@@ -135,6 +144,8 @@ module km_sch_held_fv
       exp_res_t_q   <= '0;
       exp_pre_t_q   <= '0;
       exp_all_t_q   <= '0;
+      exp_pcf_vld_q <= '0;
+      exp_pcf_t_q   <= '0;
     end else begin
       exp_res_vld_q <= res_vld;
       exp_pre_vld_q <= pre_vld;
@@ -142,6 +153,10 @@ module km_sch_held_fv
       exp_res_t_q   <= res_t;
       exp_pre_t_q   <= pre_t;
       exp_all_t_q   <= all_t;
+      for (int i = 0; i < HELD_N; i++) begin
+        exp_pcf_vld_q[i] <= vld_q[i] && ent_q[i].is_pcf;
+        exp_pcf_t_q[i]   <= ent_q[i].t;
+      end
     end
   end
 
@@ -177,6 +192,15 @@ module km_sch_held_fv
   a_guard_all :
   assert property (@(posedge clk) disable iff (!rst_n)
       (g_all_vld_o == exp_all_vld_q) && (!exp_all_vld_q || (g_all_t_o == exp_all_t_q)));
+
+  // a PCF entry's time is shown for the TT guards behind it; a non-PCF slot's time is don't-care
+  a_pcf_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pcf_vld_o == exp_pcf_vld_q) && ((pcf_t_o & expand(
+      pcf_vld_o
+  )) == (exp_pcf_t_q & expand(
+      exp_pcf_vld_q
+  ))));
 
   // Induction lemmas: the valid slots are exactly the first cnt_o, and hold inserted times only.
   l_compact :

@@ -13,19 +13,21 @@ module km_sch_held_fv_top
     input logic  pop_i
 );
 
-  logic  [CNT_W-1:0] cnt_o;
-  logic              head_vld_o;
-  held_t             head_o;
-  logic              g_res_vld_o;
-  tcmp_t             g_res_t_o;
-  logic              g_pre_vld_o;
-  tcmp_t             g_pre_t_o;
-  logic              g_all_vld_o;
-  tcmp_t             g_all_t_o;
+  logic  [ CNT_W-1:0] cnt_o;
+  logic               head_vld_o;
+  held_t              head_o;
+  logic               g_res_vld_o;
+  tcmp_t              g_res_t_o;
+  logic               g_pre_vld_o;
+  tcmp_t              g_pre_t_o;
+  logic               g_all_vld_o;
+  tcmp_t              g_all_t_o;
+  logic  [HELD_N-1:0] pcf_vld_o;
+  tcmp_t [HELD_N-1:0] pcf_t_o;
 
   // Free constants: never reset, never written, so the solver picks them once.
-  tcmp_t             win_base_q;
-  held_t             watch_q;
+  tcmp_t              win_base_q;
+  held_t              watch_q;
   always_ff @(posedge clk) begin
     win_base_q <= win_base_q;
     watch_q    <= watch_q;
@@ -53,7 +55,9 @@ module km_sch_held_fv_top
       .g_pre_vld_o(g_pre_vld_o),
       .g_pre_t_o  (g_pre_t_o),
       .g_all_vld_o(g_all_vld_o),
-      .g_all_t_o  (g_all_t_o)
+      .g_all_t_o  (g_all_t_o),
+      .pcf_vld_o  (pcf_vld_o),
+      .pcf_t_o    (pcf_t_o)
   );
 
   km_sch_held_fv #(
@@ -75,6 +79,8 @@ module km_sch_held_fv_top
       .g_pre_t_o  (g_pre_t_o),
       .g_all_vld_o(g_all_vld_o),
       .g_all_t_o  (g_all_t_o),
+      .pcf_vld_o  (pcf_vld_o),
+      .pcf_t_o    (pcf_t_o),
       .ent_q      (u_dut.ent_q),
       .vld_q      (u_dut.vld_q)
   );

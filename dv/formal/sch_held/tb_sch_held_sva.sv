@@ -10,31 +10,33 @@ module tb_sch_held_sva;
   localparam int CYCLES = 200_000;
   localparam int WATCHDOG_CYCLES = CYCLES + 50_000;  // the last epoch may overrun CYCLES
 
-  logic                    clk = 1'b0;
-  logic                    rst_n;
-  logic                    ins_vld_i;
-  held_t                   ins_i;
-  logic                    pop_i;
-  logic        [CNT_W-1:0] cnt_o;
-  logic                    head_vld_o;
-  held_t                   head_o;
-  logic                    g_res_vld_o;
-  tcmp_t                   g_res_t_o;
-  logic                    g_pre_vld_o;
-  tcmp_t                   g_pre_t_o;
-  logic                    g_all_vld_o;
-  tcmp_t                   g_all_t_o;
-  tcmp_t                   win_base;
-  held_t                   watch;
+  logic                     clk = 1'b0;
+  logic                     rst_n;
+  logic                     ins_vld_i;
+  held_t                    ins_i;
+  logic                     pop_i;
+  logic        [ CNT_W-1:0] cnt_o;
+  logic                     head_vld_o;
+  held_t                    head_o;
+  logic                     g_res_vld_o;
+  tcmp_t                    g_res_t_o;
+  logic                     g_pre_vld_o;
+  tcmp_t                    g_pre_t_o;
+  logic                     g_all_vld_o;
+  tcmp_t                    g_all_t_o;
+  logic        [HELD_N-1:0] pcf_vld_o;
+  tcmp_t       [HELD_N-1:0] pcf_t_o;
+  tcmp_t                    win_base;
+  held_t                    watch;
 
-  int unsigned             seed;
-  longint                  cycles = 0;
-  longint                  inserts = 0;
-  longint                  pops = 0;
-  longint                  full_cycles = 0;
-  longint                  watch_inserts = 0;
-  longint                  resets = 0;
-  int unsigned             pop_pct = 40;  // percent of cycles a held head leaves, per epoch
+  int unsigned              seed;
+  longint                   cycles = 0;
+  longint                   inserts = 0;
+  longint                   pops = 0;
+  longint                   full_cycles = 0;
+  longint                   watch_inserts = 0;
+  longint                   resets = 0;
+  int unsigned              pop_pct = 40;  // percent of cycles a held head leaves, per epoch
 
   always #1 clk = ~clk;
 
@@ -54,7 +56,9 @@ module tb_sch_held_sva;
       .g_pre_vld_o(g_pre_vld_o),
       .g_pre_t_o  (g_pre_t_o),
       .g_all_vld_o(g_all_vld_o),
-      .g_all_t_o  (g_all_t_o)
+      .g_all_t_o  (g_all_t_o),
+      .pcf_vld_o  (pcf_vld_o),
+      .pcf_t_o    (pcf_t_o)
   );
 
   km_sch_held_fv #(
@@ -76,6 +80,8 @@ module tb_sch_held_sva;
       .g_pre_t_o  (g_pre_t_o),
       .g_all_vld_o(g_all_vld_o),
       .g_all_t_o  (g_all_t_o),
+      .pcf_vld_o  (pcf_vld_o),
+      .pcf_t_o    (pcf_t_o),
       .ent_q      (u_dut.ent_q),
       .vld_q      (u_dut.vld_q)
   );
