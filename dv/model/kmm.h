@@ -153,7 +153,7 @@ typedef struct {                    /* receive state per VL and channel, tagged 
   int fresh;
   uint16_t tag;
   int psn;
-  int64_t tat;
+  int64_t base;                     /* policing base time, without the BAG */
   int win_used_cc;                  /* last communication cycle whose window accepted, per entry below */
 } kmm_rxvl_t;
 

@@ -416,6 +416,28 @@ static int rx_pool_short(const kmm_cfg_t *c, int cls) {
   return limit > 0 && limit < (KMM_MAX_FRAME + 63) / 64;
 }
 
+/* GCRA on a base time B kept without the BAG [R6]: a rule set passes if t + JITTER_TOL >= B + BAG.
+ * During TRANSITION the old bank's entry of the same VL is a second rule set [S1]. On acceptance
+ * B = max(t, B + BAG) with the BAG of the set that passed, the active one first; fresh: B = t. */
+static int rc_police(const kmm_es_t *es, int idx, const kmm_vl_t *e, int64_t base, int fresh,
+                     uint64_t t, int64_t *base_out) {
+  if (fresh) {
+    *base_out = (int64_t)t;
+    return 1;
+  }
+  int64_t bag = -1;
+  if ((int64_t)t + (int64_t)e->jitter_tol >= base + (int64_t)e->bag) bag = e->bag;
+  if (bag < 0 && es->old_valid && t < es->trans_until) {
+    const kmm_vl_t *o = &es->old_cfg->vl[idx];
+    if (o->valid && o->rx_en && o->vl_id == e->vl_id && o->cls == KMM_CLS_RC &&
+        (int64_t)t + (int64_t)o->jitter_tol >= base + (int64_t)o->bag)
+      bag = o->bag;
+  }
+  if (bag < 0) return 0;
+  *base_out = (int64_t)t > base + bag ? (int64_t)t : base + bag;
+  return 1;
+}
+
 static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, int phy_err,
                       int *vl_out) {
   kmm_cfg_t *c = &es->cfg;
@@ -480,18 +502,15 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     int sn = f->b[f->len - 5];
     int win = -1;
     uint64_t win_cyc = 0;
-    int64_t tat = s->tat;
+    int64_t base = s->base;
     if (e->cls == KMM_CLS_TT) {
       if (!window_hit(es, ch, idx, t, &win, &win_cyc)) {
         vc[KMM_VC_TT_DROP]++;
         return KMM_RX_TT_WINDOW;
       }
-    } else {
-      if (!fresh && (int64_t)t + (int64_t)e->jitter_tol < s->tat) {  // GCRA [R6]
-        vc[KMM_VC_BAG_VIOL]++;
-        return KMM_RX_BAG;
-      }
-      tat = (fresh || (int64_t)t > s->tat ? (int64_t)t : s->tat) + (int64_t)e->bag;
+    } else if (!rc_police(es, idx, e, s->base, fresh, t, &base)) {
+      vc[KMM_VC_BAG_VIOL]++;
+      return KMM_RX_BAG;
     }
     if (e->integrity && !fresh && sn != 0) {
       int d = kmm_sn_dist(s->psn, sn);
@@ -510,7 +529,7 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
       es->win_cc[ch][win] = win_cyc + 1;
       vc[KMM_VC_TT_RX]++;
     } else {
-      s->tat = tat;
+      s->base = base;
     }
     kmm_red_t *r = &es->red[idx];
     int rfresh = r->fresh || r->tag != vl_id;

@@ -263,6 +263,47 @@ static void test_rx_babbler(void) {
   kmm_es_free(&es);
 }
 
+/* BAG 128 us -> 1 us at a commit, JITTER_TOL 0.5 us: the last old frame 1 us before the
+ * boundary, then one every 1 us; the base time takes the new BAG at once. Back to 128 us: the old
+ * 1 us set passes during TRANSITION only. */
+static void test_rx_bag_commit(void) {
+  setup();
+  cfg.vl[2].bag = 128000;
+  cfg.vl[2].jitter_tol = 500;
+  cfg.vl[2].integrity = 0;
+  es.cfg = cfg;
+  es.transition = 10000;
+  kmm_cfg_t fast = cfg;
+  fast.vl[2].bag = 1000;
+  kmm_frame_t f;
+  uint64_t boundary = 20 * 20000;
+  int sn = 0, bad = 0;
+  for (int i = 2; i >= 0; i--, sn = kmm_sn_next(sn)) {
+    peer_frame(&f, 0x0202, sn);
+    bad += rx(0, &f, boundary - 1000 - (uint64_t)i * 128000) != KMM_RX_DELIVER;
+  }
+  kmm_es_commit(&es, &fast, 20);
+  for (int i = 1; i <= 130; i++, sn = kmm_sn_next(sn)) {
+    peer_frame(&f, 0x0202, sn);
+    bad += rx(0, &f, boundary + (uint64_t)i * 1000) != KMM_RX_DELIVER;
+  }
+  CHECK(bad == 0 && es.vc[2][KMM_VC_BAG_VIOL] == 0,
+        "BAG 128 us -> 1 us: every frame at the new rate passes (%d refused)", bad);
+  kmm_es_commit(&es, &cfg, 30);
+  boundary = 30 * 20000;
+  int pass_trans = 0, pass_after = 0;
+  for (int i = 1; i <= 20; i++, sn = kmm_sn_next(sn)) {
+    uint64_t t = boundary + (uint64_t)i * 1000;
+    peer_frame(&f, 0x0202, sn);
+    int v = rx(0, &f, t);
+    if (t < boundary + 10000) pass_trans += v == KMM_RX_DELIVER;
+    else pass_after += v == KMM_RX_DELIVER;
+  }
+  CHECK(pass_trans == 9 && pass_after == 0,
+        "1 us -> 128 us: the old set passes in TRANSITION only (%d, %d)", pass_trans, pass_after);
+  kmm_es_free(&es);
+}
+
 static void test_rx_sn_wrap(void) {
   setup();
   cfg.vl[2].bag = 0;
@@ -475,6 +516,7 @@ int kmm_selftest_run(const char *pcap_path) {
   test_rx_tt_windows();
   test_rx_babbler();
   test_rx_sn_wrap();
+  test_rx_bag_commit();
   test_pcf();
   test_permanence_order();
   test_correction();
