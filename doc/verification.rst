@@ -244,6 +244,60 @@ channel mask (binding at admission), TT ring flush on a commit (no case drops a 
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
 
+Receive policing and window-register tests
+------------------------------------------
+
+Policing keeps a base time B per VL and channel without the BAG: a rule set passes if
+t + JITTER_TOL >= B + BAG; on acceptance B = max(t, B + BAG) with the BAG of the set that passed
+(the active one first); fresh state sets B = t; a rejected frame leaves B alone. During TRANSITION
+the old bank's entry of the same VL is a second rule set. A B more than 2^38 ns old is expired by a
+background sweep and compares as past. The model (``rc_police`` in ``kmm_es.c``) keeps 64-bit
+times, so it needs no expiry; the model self-test has the BAG change in both directions.
+
+Unit bench ``dv/unit/ing_check`` (``unit_ing_check``) drives km_ing_check's verdict port with
+``now_i`` and checks every verdict against its own model of the rules above, SN integrity (SN 0,
+PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4), the window flag and fresh state by tag,
+in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
+``now_i`` below 2^38 ns with 4,000 cycles between them for the sweep.
+
+Top-level cases from ``dv/tests/gen/gen_police.py``, make fragment ``dv/tb/police.mk``. Options:
+``opt rx_no_drop 1`` fails the test if any VL drop counter (tt_drop, bag_violation, integrity,
+mfs_drop) counts, in the block or the model; ``commit ... win<ch>:<entry>`` expects the commit
+refused with code 8 at that channel and entry.
+
+=================  ==========  ===============================================  ==============
+test               config      what                                             review
+=================  ==========  ===============================================  ==============
+unit_ing_check     bench       idle: RC VLs silent 600 s across the wrap        [idle VL
+                               (steps of 200 s), the first frame after it       expiry],
+                               passes policing, an SN jump after it is still    [BAG kept
+                               an SN error (expired is not fresh), the JIT      after a
+                               edge to the ns, a frame 474 s after its B        commit], S1,
+                               right after a jump; BAG 128 ms → 1 ms (JIT       R2, R6, R11
+                               0.5 ms) at a commit, last old frame 1 ms before
+                               the boundary, 130 frames every 1 ms all pass,
+                               then 1 ms → 128 ms (old set passes in
+                               TRANSITION only); VL only in the old set, MFS
+                               of one set, tag change, SN 0; 6,000 random
+                               frames over 6 VLs on two tags with commits,
+                               TRANSITION, losses, restarts, MAC errors, BE;
+                               a reset under traffic
+tb_rx_bag_commit   bench 10G   RC VL 5 BAG 128 us → 1 us (JIT 0.5 us) at a      [BAG kept
+                               commit: frames 1 us before the boundary, then    after a
+                               every 1 us for 130 us on both channels; VL 6     commit], S1
+                               1 us → 64 us, sender at 1 us through 5 us of
+                               TRANSITION then at 64 us; no drop allowed
+tb_rx_win8         bench 10G   12 back-to-back 64-byte TT frames in ±135 ns     R8
+                               windows (6 registers by the commit rule) and
+                               8 windows open together, their 8 back-to-back
+                               frames in reverse order so the first needs the
+                               8th register; both channels, deliver-all; a
+                               commit to such tables accepted; a 9th window
+                               on ch1 refused (code 8, ch 1, entry 20), also
+                               when it opens at the first window's close +
+                               128 ns; one ns later it is accepted
+=================  ==========  ===============================================  ==============
+
 Cover points
 ------------
 

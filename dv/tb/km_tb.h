@@ -51,7 +51,7 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_COMMIT 128
 #define TB_MAX_PCF 64
 
-enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC };
+enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN };  /* WIN: too many windows */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -60,6 +60,7 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int64_t target;                   /* absolute communication cycle */
   int exp_active;
   uint32_t exp_rate;
+  int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -154,6 +155,7 @@ typedef struct {
   double tol_tt[KMM_NUM_RATE];
   double tol_ts[KMM_NUM_RATE];
   int check_counters;
+  int rx_no_drop;                   /* no VL drop counter may count, in the block or the model */
   int max_cycles;
   int sync_after;                   /* integration cycles before the sync error is measured */
   int64_t sync_first_ic;

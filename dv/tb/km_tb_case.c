@@ -196,6 +196,8 @@ int tb_load_case(const char *path) {
       m->bank = atoi(b);
       m->cycle_rel = atoi(c3);
       m->kind = !strcmp(d, "late") ? TB_COMMIT_LATE : !strcmp(d, "crc") ? TB_COMMIT_CRC : TB_COMMIT_OK;
+      // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
+      if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
@@ -340,6 +342,7 @@ int tb_load_case(const char *path) {
       } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
+      else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
       else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);

@@ -112,7 +112,10 @@ static void issue(int idx) {
   m->exp_active = cm->active_bank;
   printf("tb: commit %d of bank %d for cycle %lld (%s) at %.0f ns, CRC 0x%08x\n", idx, m->bank,
          (long long)m->target,
-         m->kind == TB_COMMIT_OK ? "ok" : m->kind == TB_COMMIT_LATE ? "late" : "bad CRC",
+         m->kind == TB_COMMIT_OK     ? "ok"
+         : m->kind == TB_COMMIT_LATE ? "late"
+         : m->kind == TB_COMMIT_WIN  ? "too many windows"
+                                     : "bad CRC",
          tb.now_dut, crc);
 }
 
@@ -160,6 +163,15 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
       tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u), expected DONE, "
                "unlocked, bank %d active",
                t->a, (long long)m->target, data, code, m->exp_active);
+  } else if (m->kind == TB_COMMIT_WIN) {
+    int ch = (int)((data & KM_COMMIT_STATUS_CH_MASK) >> KM_COMMIT_STATUS_CH_SHIFT);
+    int entry = (int)((data & KM_COMMIT_STATUS_ENTRY_MASK) >> KM_COMMIT_STATUS_ENTRY_SHIFT);
+    if (!(data & KM_COMMIT_STATUS_FAILED) || code != KM_COMMIT_ACC_WINDOWS || ch != m->err_ch ||
+        entry != (m->err_entry & 0xFF) || busy || active != m->exp_active)
+      tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u ch %d entry %d), expected "
+               "FAILED code %u ch %d entry %d, unlocked, bank %d still active",
+               t->a, (long long)m->target, data, code, ch, entry, KM_COMMIT_ACC_WINDOWS, m->err_ch,
+               m->err_entry, m->exp_active);
   } else {
     uint32_t want = m->kind == TB_COMMIT_LATE ? KM_COMMIT_LATE : KM_COMMIT_CRC_BAD;
     if (!(data & KM_COMMIT_STATUS_FAILED) || code != want || busy || active != m->exp_active)

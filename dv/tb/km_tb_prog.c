@@ -196,6 +196,11 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
                (unsigned long long)want);
   } else if (t->kind == TB_RD_VL) {
     uint64_t want = tb.es.vc[t->a][t->b];
+    int drop = t->b == KMM_VC_TT_DROP || t->b == KMM_VC_BAG_VIOL || t->b == KMM_VC_INTEGRITY ||
+               t->b == KMM_VC_MFS_DROP;
+    if (tb.rx_no_drop && drop && (data || want))  // the case sends only legal frames
+      tb_error("VL %d dropped received frames: %s = %u (model %llu), none expected", t->a,
+               kmm_vc_name[t->b], data, (unsigned long long)want);
     if (data != (uint32_t)want)
       tb_error("VL %d counter %s = %u, model %llu", t->a, kmm_vc_name[t->b], data,
                (unsigned long long)want);
