@@ -10,10 +10,11 @@ module tb_ing_check;
   localparam longint unsigned IDLE_STEP_NS = 64'd200_000_000_000;  // below 2^38 ns
   localparam int SWEEP_CYCLES = 4000;  // cycles between time jumps: the sweep passes every VL
   localparam int MIN_EOF_GAP = 8;  // cycles between eops: a 60-byte frame at a beat per cycle
+  localparam int NUM_JUMPS = 200;  // jumps with a frame soon after: varied phase against the sweep
   localparam int MAX_LAT = 16;  // cycles from eof to its verdict
   localparam int NUM_RANDOM = 6000;
   localparam int RAND_VLS = 6;  // VL indices 1..6 in the random traffic
-  localparam longint WATCHDOG = 4_000_000;
+  localparam longint WATCHDOG = 8_000_000;
   localparam longint unsigned MS = 64'd1_000_000;
 
   // ---------------------------------------------------------------- DUT
@@ -414,13 +415,29 @@ module tb_ing_check;
     send(vl_frame(6, 16'h0106, r6, nr, t + 2000, 1), "idle: VL 6 after 600 s, BAG 128 ms");
     send(vl_frame(6, 16'h0106, r6, nr, t + 4000, 2), "idle: VL 6 again 2 us later");
     // 200 s, then 2^38 ns - 1 s at once: B is 474 s old, past expiry, and a frame arrives
-    // before the sweep can have reached the entry (the 40-bit difference still holds)
-    jump(IDLE_STEP_NS);
-    @(negedge clk);
-    now_ns += EXPIRE_NS - 64'd1_000_000_000;
-    idle(MIN_EOF_GAP);
-    send(vl_frame(5, 16'h0105, r5, nr, now_ns - 200, sn5), "idle: VL 5 right after a jump");
-    sn5 = next_sn(sn5);
+    // before the sweep can have reached the entry (the 40-bit difference still holds). The
+    // frame sets B = t; a sweep that read the entry before that write must not mark it expired
+    // afterwards: a frame inside the BAG right after is still a violation. The delays after the
+    // jump vary, so the frame meets the sweep at many phases.
+    for (int i = 0; i < NUM_JUMPS; i++) begin
+      int delay = MIN_EOF_GAP + (i * 37) % 256;
+      jump(IDLE_STEP_NS);
+      @(negedge clk);
+      now_ns += EXPIRE_NS - 64'd1_000_000_000;
+      idle(delay);
+      t = now_ns - 200;
+      send(vl_frame(5, 16'h0105, r5, nr, t, sn5), $sformatf(
+           "idle: VL 5 %0d cycles after a jump", delay));
+      sn5 = next_sn(sn5);
+      for (int k = 0; k < 4; k++) begin
+        idle(delay);
+        send(vl_frame(5, 16'h0105, r5, nr, t + 1000 + longint'(k) * 1000, sn5),
+             "idle: VL 5 inside its BAG after the jump");
+      end
+      send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2, sn5),
+           "idle: VL 5 at BAG - JIT after the jump");
+      sn5 = next_sn(sn5);
+    end
     idle(SWEEP_CYCLES);
     // the sweep must not disturb a VL in regular traffic at its BAG
     t = now_ns;
