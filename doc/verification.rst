@@ -3,7 +3,7 @@ Verification plan
 
 One transaction-level reference model in C (``dv/model``) and one top-level testbench
 (``dv/tb``), both written from the specification. Unit benches exist only for km_buf_mgr,
-km_tt_sched and km_sync_engine (their own pages). Every test is a make fragment that runs
+km_tt_sched and km_sync_engine (their own pages), and km_ing_check (below). Every test is a make fragment that runs
 through ``dv/scripts/vtest.sh`` from random initial state with assertions on.
 
 Environment
@@ -297,6 +297,23 @@ tb_rx_win8         bench 10G   12 back-to-back 64-byte TT frames in ±135 ns    
                                when it opens at the first window's close +
                                128 ns; one ns later it is accepted
 =================  ==========  ===============================================  ==============
+
+Results at this writing. On the design before the base-time fix: unit_ing_check does not build
+(km_ing_check has no ``now_i``); tb_rx_bag_commit fails: VL 5 counts bag_violation 252 (126
+frames on each channel, from 1 to 126 us after the boundary) and 8 integrity errors after them,
+VL 6 counts bag_violation 8 and integrity 6 (the active BAG of 64 us went into the stored TAT
+while the old set passed); tb_rx_win8 passes. With the fix in progress in km_ing_check (base
+time, expiry sweep, its bound checker) all three pass. Sensitivity: a stand-in km_ing_check
+keeping TAT with the BAG fails the BAG-change case, one without expiry fails the idle case, one
+whose sweep writes a stale expired flag fails the after-jump frames; NUM_WIN = 7 fails
+tb_rx_win8 at run time (the first frame of the 8-window group dropped every cycle) and at every
+commit check. Run time: unit_ing_check 1 s, tb_rx_bag_commit 22 s, tb_rx_win8 22 s (build shared).
+
+Not covered: expiry of the redundancy deadlines at the top level (the unit bench covers policing
+only); a stored time left more than 2^39 ns without a sweep (the sweep is given time by design);
+TT windows and SN rule sets of two banks in the same frame at the top level (the model applies
+the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
+bench, as its effect on VL receive state is not specified.
 
 Cover points
 ------------
