@@ -302,8 +302,8 @@ Results at this writing. On the design before the base-time fix: unit_ing_check 
 (km_ing_check has no ``now_i``); tb_rx_bag_commit fails: VL 5 counts bag_violation 252 (126
 frames on each channel, from 1 to 126 us after the boundary) and 8 integrity errors after them,
 VL 6 counts bag_violation 8 and integrity 6 (the active BAG of 64 us went into the stored TAT
-while the old set passed); tb_rx_win8 passes. With the fix in progress in km_ing_check (base
-time, expiry sweep, its bound checker) all three pass. Sensitivity: a stand-in km_ing_check
+while the old set passed); tb_rx_win8 passes. With the base-time km_ing_check (base time, expiry
+sweep, its bound checker) all three pass. Sensitivity, private runs: a stand-in km_ing_check
 keeping TAT with the BAG fails the BAG-change case, one without expiry fails the idle case, one
 whose sweep writes a stale expired flag fails the after-jump frames; NUM_WIN = 7 fails
 tb_rx_win8 at run time (the first frame of the 8-window group dropped every cycle) and at every
