@@ -244,6 +244,64 @@ channel mask (binding at admission), TT ring flush on a commit (no case drops a 
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
 
+Cover points
+------------
+
+Counted by the model and printed at the end of each run (``model receive verdicts``, ``model
+writer verdicts``): every receive verdict (deliver, fcs, runt, oversize, phy_err, pause, pcf,
+pcf_drop, unknown_vl, addr, mfs, tt_window, bag, integrity, redundant), every writer verdict, and
+per channel the frames seen per class and aborted. tb_rx_vl hits every receive verdict except
+``pcf`` (accepted PCF), which tb_sync_sc hits; no_buffer is not provoked on purpose.
+
+Not yet covered
+---------------
+
+* Synchronization: SM role, startup (CS/CA), clique detection, compression masters at the top
+  level, PCFs in inverted order through two switches (covered in the model self-test only),
+  peer SM clocks with their own ppm.
+* Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
+  built in the RTL either), the commit landing on a TT dispatch and a rate change.
+* tt_late and tt_flush at the top level.
+* no_buffer; q_drop over reference limits is checked as a count only (tb_tx_pause, tb_tx_rate):
+  the model does not predict pool or limit occupancy, so it cannot say which replica drops.
+* Diagnostic frame; interrupts.
+* Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
+  tests take about 6 minutes with three in parallel on 8 cores.
+
+Interpretations
+---------------
+
+Where the specification leaves a choice, the model takes this reading; a test that fails on one
+of these lines may need the specification settled rather than the design changed.
+
+==================================  ===========================================================
+point                               model
+==================================  ===========================================================
+port rx, rx_octets                  every received frame counts, PAUSE included ("any verdict")
+rx_octets of an oversize frame      anything from 1,519 to its length (a MAC may stop counting)
+fcs_err with a PHY error            may count as well as phy_err (/E/ replaces a byte)
+VL rx_ok                            frames delivered to the host (register map), not copies that
+                                    pass ingress
+first-valid-wins, fresh state       the redundancy state per VL (last delivered SN and time) is
+                                    fresh after reset or a tag change: only the first copy is
+                                    delivered, not the first copy of each channel
+SN 0                                new unless a 0 was delivered within SKEW_MAX
+refused BE host frame               port q_drop on each channel of its mask
+VL tx                               frames admitted, not replicas sent
+MAC check order                     PHY error, runt, oversize, FCS, then PAUSE, PCF, VL, station
+BE loss for lack of RX buffer       allowed only if no_buffer counts it (pool occupancy depends
+                                    on host drain timing, which a transaction model does not see)
+==================================  ===========================================================
+
+Model limits
+------------
+
+* Transaction level: no arbitration timing; RC checked against eligibility and a jitter bound,
+  BE order only.
+* The compression master ORs memberships inside a fixed window and sends at its end; it does
+  not compute its own permanence.
+* Without the time-base probe the testbench assumes free-running cycles from local time 0.
+
 Receive policing and window-register tests
 ------------------------------------------
 
@@ -314,61 +372,3 @@ only); a stored time left more than 2^39 ns without a sweep (the sweep is given 
 TT windows and SN rule sets of two banks in the same frame at the top level (the model applies
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
-
-Cover points
-------------
-
-Counted by the model and printed at the end of each run (``model receive verdicts``, ``model
-writer verdicts``): every receive verdict (deliver, fcs, runt, oversize, phy_err, pause, pcf,
-pcf_drop, unknown_vl, addr, mfs, tt_window, bag, integrity, redundant), every writer verdict, and
-per channel the frames seen per class and aborted. tb_rx_vl hits every receive verdict except
-``pcf`` (accepted PCF), which tb_sync_sc hits; no_buffer is not provoked on purpose.
-
-Not yet covered
----------------
-
-* Synchronization: SM role, startup (CS/CA), clique detection, compression masters at the top
-  level, PCFs in inverted order through two switches (covered in the model self-test only),
-  peer SM clocks with their own ppm.
-* Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
-  built in the RTL either), the commit landing on a TT dispatch and a rate change.
-* tt_late and tt_flush at the top level.
-* no_buffer; q_drop over reference limits is checked as a count only (tb_tx_pause, tb_tx_rate):
-  the model does not predict pool or limit occupancy, so it cannot say which replica drops.
-* Diagnostic frame; interrupts.
-* Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
-  tests take about 6 minutes with three in parallel on 8 cores.
-
-Interpretations
----------------
-
-Where the specification leaves a choice, the model takes this reading; a test that fails on one
-of these lines may need the specification settled rather than the design changed.
-
-==================================  ===========================================================
-point                               model
-==================================  ===========================================================
-port rx, rx_octets                  every received frame counts, PAUSE included ("any verdict")
-rx_octets of an oversize frame      anything from 1,519 to its length (a MAC may stop counting)
-fcs_err with a PHY error            may count as well as phy_err (/E/ replaces a byte)
-VL rx_ok                            frames delivered to the host (register map), not copies that
-                                    pass ingress
-first-valid-wins, fresh state       the redundancy state per VL (last delivered SN and time) is
-                                    fresh after reset or a tag change: only the first copy is
-                                    delivered, not the first copy of each channel
-SN 0                                new unless a 0 was delivered within SKEW_MAX
-refused BE host frame               port q_drop on each channel of its mask
-VL tx                               frames admitted, not replicas sent
-MAC check order                     PHY error, runt, oversize, FCS, then PAUSE, PCF, VL, station
-BE loss for lack of RX buffer       allowed only if no_buffer counts it (pool occupancy depends
-                                    on host drain timing, which a transaction model does not see)
-==================================  ===========================================================
-
-Model limits
-------------
-
-* Transaction level: no arbitration timing; RC checked against eligibility and a jitter bound,
-  BE order only.
-* The compression master ORs memberships inside a fixed window and sends at its end; it does
-  not compute its own permanence.
-* Without the time-base probe the testbench assumes free-running cycles from local time 0.

@@ -328,6 +328,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "run")) tb.run_ns = v;
       else if (!strcmp(a, "reset_at")) tb.reset_at = v;
       else if (!strcmp(a, "rc_jitter")) tb.rc_jitter = v;
+      else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
       else if (!strcmp(a, "max_cycles")) tb.max_cycles = (int)v;
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;
@@ -342,7 +343,6 @@ int tb_load_case(const char *path) {
       } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
-      else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
       else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);
