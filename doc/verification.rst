@@ -312,11 +312,12 @@ the old bank's entry of the same VL is a second rule set. A B more than 2^38 ns 
 background sweep and compares as past. The model (``rc_police`` in ``kmm_es.c``) keeps 64-bit
 times, so it needs no expiry; the model self-test has the BAG change in both directions.
 
-Unit bench ``dv/unit/ing_check`` (``unit_ing_check``) drives km_ing_check's verdict port with
+Unit bench ``dv/unit/ing_check`` (``unit_ing_check``, and ``unit_ing_check_flight`` with 1,024
+VLs) drives km_ing_check's verdict port with
 ``now_i`` and checks every verdict against its own model of the rules above, SN integrity (SN 0,
 PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4), the window flag and fresh state by tag,
 in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
-``now_i`` below 2^38 ns with 4,000 cycles between them for the sweep.
+``now_i`` below 2^38 ns with 4,000 cycles (8 per VL in flight) between them for the sweep.
 
 Top-level cases from ``dv/tests/gen/gen_police.py``, make fragment ``dv/tb/police.mk``. Options:
 ``opt rx_no_drop 1`` fails the test if any VL drop counter (tt_drop, bag_violation, integrity,
@@ -356,7 +357,8 @@ tb_rx_win8         bench 10G   12 back-to-back 64-byte TT frames in ±135 ns    
                                128 ns; one ns later it is accepted
 =================  ==========  ===============================================  ==============
 
-Results at this writing. On the design before the base-time fix: unit_ing_check does not build
+Results at this writing. On the design before the base-time fix: unit_ing_check and
+unit_ing_check_flight do not build
 (km_ing_check has no ``now_i``); tb_rx_bag_commit fails: VL 5 counts bag_violation 252 (126
 frames on each channel, from 1 to 126 us after the boundary) and 8 integrity errors after them,
 VL 6 counts bag_violation 8 and integrity 6 (the active BAG of 64 us went into the stored TAT
@@ -365,7 +367,8 @@ sweep, its bound checker) all three pass. Sensitivity, private runs: a stand-in 
 keeping TAT with the BAG fails the BAG-change case, one without expiry fails the idle case, one
 whose sweep writes a stale expired flag fails the after-jump frames; NUM_WIN = 7 fails
 tb_rx_win8 at run time (the first frame of the 8-window group dropped every cycle) and at every
-commit check. Run time: unit_ing_check 1 s, tb_rx_bag_commit 22 s, tb_rx_win8 22 s (build shared).
+commit check. Run time: unit_ing_check 1 s, unit_ing_check_flight 2 s (plus about 30 s to build each),
+tb_rx_bag_commit 22 s, tb_rx_win8 22 s (top-level build shared).
 
 Not covered: expiry of the redundancy deadlines at the top level (the unit bench covers policing
 only); a stored time left more than 2^39 ns without a sweep (the sweep is given time by design);

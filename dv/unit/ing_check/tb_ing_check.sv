@@ -8,7 +8,6 @@ module tb_ing_check;
   localparam longint unsigned TCMP_RANGE = 64'd1 << TCMP_W;
   localparam longint unsigned EXPIRE_NS = 64'd1 << (TCMP_W - 2);  // 2^38 ns, about 275 s
   localparam longint unsigned IDLE_STEP_NS = 64'd200_000_000_000;  // below 2^38 ns
-  localparam int SWEEP_CYCLES = 4000;  // cycles between time jumps: the sweep passes every VL
   localparam int MIN_EOF_GAP = 8;  // cycles between eops: a 60-byte frame at a beat per cycle
   localparam int NUM_JUMPS = 200;  // jumps with a frame soon after: varied phase against the sweep
   localparam int MAX_LAT = 16;  // cycles from eof to its verdict
@@ -26,6 +25,7 @@ module tb_ing_check;
   ing_eof_t        eof;
   logic            verdict_vld;
   ing_verdict_t    verdict;
+  int              sweep_cycles;  // cycles after a time jump: the sweep passes every VL
 
   assign now_tcmp = now_ns[TCMP_W-1:0];
 
@@ -205,14 +205,14 @@ module tb_ing_check;
   endtask
 
   // Local time jumps forward (the design only sees now_i), then the sweep gets its cycles.
-  task automatic jump(longint unsigned dt, int settle = SWEEP_CYCLES);
+  task automatic jump(longint unsigned dt, int settle = -1);
     if (dt >= EXPIRE_NS) begin
       $display("TEST FAILED: bench jump of %0d ns is not below 2^38 ns", dt);
       $finish;
     end
     @(negedge clk);
     now_ns += dt;
-    idle(settle);
+    idle((settle < 0) ? sweep_cycles : settle);
   endtask
 
   task automatic send(frame_t f, string what);
@@ -438,7 +438,7 @@ module tb_ing_check;
            "idle: VL 5 at BAG - JIT after the jump");
       sn5 = next_sn(sn5);
     end
-    idle(SWEEP_CYCLES);
+    idle(sweep_cycles);
     // the sweep must not disturb a VL in regular traffic at its BAG
     t = now_ns;
     for (int i = 0; i < 40; i++) begin
@@ -673,6 +673,8 @@ module tb_ing_check;
   int unsigned seed;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("sweep_cycles=%d", sweep_cycles))
+      sweep_cycles = (8 * NUM_VL > 4000) ? 8 * NUM_VL : 4000;
     void'($urandom(seed));
     errors  = 0;
     cycle   = 0;
@@ -687,7 +689,7 @@ module tb_ing_check;
     foreach (ref_state[i]) ref_state[i].seen = 1'b0;
     idle(10);
     rst_n = 1'b1;
-    idle(SWEEP_CYCLES);
+    idle(sweep_cycles);
     case_idle();
     case_bag_change();
     case_rules();
