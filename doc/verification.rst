@@ -312,11 +312,10 @@ the old bank's entry of the same VL is a second rule set. A B more than 2^38 ns 
 background sweep and compares as past. The model (``rc_police`` in ``kmm_es.c``) keeps 64-bit
 times, so it needs no expiry; the model self-test has the BAG change in both directions.
 
-Unit bench ``dv/unit/ing_check`` (``unit_ing_check``, and ``unit_ing_check_flight`` with 1,024
-VLs) drives km_ing_check's verdict port with
-``now_i`` and checks every verdict against its own model of the rules above, SN integrity (SN 0,
-PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4), the window flag and fresh state by tag,
-in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
+Unit bench ``dv/unit/ing_check`` (``unit_ing_check``; ``unit_ing_check_flight`` with 1,024 VLs)
+drives km_ing_check's verdict port and ``now_i`` and checks every verdict against its own model
+of the rules above, SN integrity (SN 0, PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4),
+the window flag and fresh state by tag, in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
 ``now_i`` below 2^38 ns with 4,000 cycles (8 per VL in flight) between them for the sweep.
 
 Top-level cases from ``dv/tests/gen/gen_police.py``, make fragment ``dv/tb/police.mk``. Options:
@@ -331,8 +330,10 @@ unit_ing_check     bench       idle: RC VLs silent 600 s across the wrap        
                                (steps of 200 s), the first frame after it       expiry],
                                passes policing, an SN jump after it is still    [BAG kept
                                an SN error (expired is not fresh), the JIT      after a
-                               edge to the ns, a frame 474 s after its B        commit], S1,
-                               right after a jump; BAG 128 ms → 1 ms (JIT       R2, R6, R11
+                               edge to the ns; 200 times a frame 474 s after    commit], S1,
+                               its B 8-263 cycles after a jump, then frames     R2, R6, R11
+                               inside the BAG (a stale expiry write would pass
+                               them); BAG 128 ms → 1 ms (JIT
                                0.5 ms) at a commit, last old frame 1 ms before
                                the boundary, 130 frames every 1 ms all pass,
                                then 1 ms → 128 ms (old set passes in
