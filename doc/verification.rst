@@ -326,8 +326,8 @@ refused with code 8 at that channel and entry.
 =================  ==========  ===============================================  ==============
 test               config      what                                             review
 =================  ==========  ===============================================  ==============
-unit_ing_check     bench       idle: RC VLs silent 600 s across the wrap        [idle VL
-                               (steps of 200 s), the first frame after it       expiry],
+unit_ing_check     bench,      idle: RC VLs silent 600 s across the wrap        [idle VL
+                   flight      (steps of 200 s), the first frame after it       expiry],
                                passes policing, an SN jump after it is still    [BAG kept
                                an SN error (expired is not fresh), the JIT      after a
                                edge to the ns; 200 times a frame 474 s after    commit], S1,
