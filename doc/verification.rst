@@ -316,7 +316,8 @@ Unit bench ``dv/unit/ing_check`` (``unit_ing_check``; ``unit_ing_check_flight`` 
 drives km_ing_check's verdict port and ``now_i`` and checks every verdict against its own model
 of the rules above, SN integrity (SN 0, PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4),
 the window flag and fresh state by tag, in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
-``now_i`` below 2^38 ns with 4,000 cycles (8 per VL in flight) between them for the sweep.
+``now_i`` below 2^38 ns with 4,000 cycles (20 per VL in flight) between them, more than one
+pass of the sweep (one VL per 16 cycles).
 
 Top-level cases from ``dv/tests/gen/gen_police.py``, make fragment ``dv/tb/police.mk``. Options:
 ``opt rx_no_drop 1`` fails the test if any VL drop counter (tt_drop, bag_violation, integrity,
@@ -330,10 +331,11 @@ unit_ing_check     bench,      idle: RC VLs silent 600 s across the wrap        
                    flight      (steps of 200 s), the first frame after it       expiry],
                                passes policing, an SN jump after it is still    [BAG kept
                                an SN error (expired is not fresh), the JIT      after a
-                               edge to the ns; 200 times a frame 474 s after    commit], S1,
-                               its B 8-263 cycles after a jump, then frames     R2, R6, R11
-                               inside the BAG (a stale expiry write would pass
-                               them); BAG 128 ms → 1 ms (JIT
+                               edge to the ns; 2,048 times (flight 200) a       commit], S1,
+                               frame 474 s after its B at a random phase of     R2, R6, R11
+                               the sweep after a jump, then frames inside the
+                               BAG (a stale expiry write would pass them);
+                               BAG 128 ms → 1 ms (JIT
                                0.5 ms) at a commit, last old frame 1 ms before
                                the boundary, 130 frames every 1 ms all pass,
                                then 1 ms → 128 ms (old set passes in
@@ -366,9 +368,11 @@ VL 6 counts bag_violation 8 and integrity 6 (the active BAG of 64 us went into t
 while the old set passed); tb_rx_win8 passes. With the base-time km_ing_check (base time, expiry
 sweep, its bound checker) all three pass. Sensitivity, private runs: a stand-in km_ing_check
 keeping TAT with the BAG fails the BAG-change case, one without expiry fails the idle case, one
-whose sweep writes a stale expired flag fails the after-jump frames; NUM_WIN = 7 fails
+whose sweep writes a stale expired flag fails the after-jump frames; on km_ing_check itself,
+no expiry mark, a mark never cleared, and a mark written over a frame's write (without the
+unit's checker, which also catches it) each fail unit_ing_check; NUM_WIN = 7 fails
 tb_rx_win8 at run time (the first frame of the 8-window group dropped every cycle) and at every
-commit check. Run time: unit_ing_check 1 s, unit_ing_check_flight 2 s (plus about 30 s to build each),
+commit check. Run time: unit_ing_check 10 s, unit_ing_check_flight 4 s (plus about 30 s to build each),
 tb_rx_bag_commit 22 s, tb_rx_win8 22 s (top-level build shared).
 
 Not covered: expiry of the redundancy deadlines at the top level (the unit bench covers policing

@@ -9,11 +9,11 @@ module tb_ing_check;
   localparam longint unsigned EXPIRE_NS = 64'd1 << (TCMP_W - 2);  // 2^38 ns, about 275 s
   localparam longint unsigned IDLE_STEP_NS = 64'd200_000_000_000;  // below 2^38 ns
   localparam int MIN_EOF_GAP = 8;  // cycles between eops: a 60-byte frame at a beat per cycle
-  localparam int NUM_JUMPS = 200;  // jumps with a frame soon after: varied phase against the sweep
+  localparam int SWEEP_PASS = 16 * NUM_VL;  // cycles: one VL read every 16 cycles
   localparam int MAX_LAT = 16;  // cycles from eof to its verdict
   localparam int NUM_RANDOM = 6000;
   localparam int RAND_VLS = 6;  // VL indices 1..6 in the random traffic
-  localparam longint WATCHDOG = 8_000_000;
+  localparam longint WATCHDOG = 2_000_000;  // plus 300 sweep settles
   localparam longint unsigned MS = 64'd1_000_000;
 
   // ---------------------------------------------------------------- DUT
@@ -25,7 +25,8 @@ module tb_ing_check;
   ing_eof_t        eof;
   logic            verdict_vld;
   ing_verdict_t    verdict;
-  int              sweep_cycles;  // cycles after a time jump: the sweep passes every VL
+  int              sweep_cycles;  // cycles after a time jump: one full pass of the sweep
+  int              num_jumps;  // jumps with a frame soon after, at random phases of the sweep
 
   assign now_tcmp = now_ns[TCMP_W-1:0];
 
@@ -322,7 +323,7 @@ module tb_ing_check;
 
   initial begin
     longint n = 0;
-    while (n < WATCHDOG) begin
+    while (n < WATCHDOG + longint'(num_jumps + 300) * longint'(sweep_cycles + SWEEP_PASS)) begin
       @(posedge clk);
       n++;
     end
@@ -419,8 +420,8 @@ module tb_ing_check;
     // frame sets B = t; a sweep that read the entry before that write must not mark it expired
     // afterwards: a frame inside the BAG right after is still a violation. The delays after the
     // jump vary, so the frame meets the sweep at many phases.
-    for (int i = 0; i < NUM_JUMPS; i++) begin
-      int delay = MIN_EOF_GAP + (i * 37) % 256;
+    for (int i = 0; i < num_jumps; i++) begin
+      int delay = $urandom_range(MIN_EOF_GAP, MIN_EOF_GAP + SWEEP_PASS - 1);
       jump(IDLE_STEP_NS);
       @(negedge clk);
       now_ns += EXPIRE_NS - 64'd1_000_000_000;
@@ -429,8 +430,7 @@ module tb_ing_check;
       send(vl_frame(5, 16'h0105, r5, nr, t, sn5), $sformatf(
            "idle: VL 5 %0d cycles after a jump", delay));
       sn5 = next_sn(sn5);
-      for (int k = 0; k < 4; k++) begin
-        idle(delay);
+      for (int k = 0; k < 3; k++) begin
         send(vl_frame(5, 16'h0105, r5, nr, t + 1000 + longint'(k) * 1000, sn5),
              "idle: VL 5 inside its BAG after the jump");
       end
@@ -674,7 +674,10 @@ module tb_ing_check;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("sweep_cycles=%d", sweep_cycles))
-      sweep_cycles = (8 * NUM_VL > 4000) ? 8 * NUM_VL : 4000;
+      sweep_cycles = (20 * NUM_VL > 4000) ? 20 * NUM_VL : 4000;
+    // a frame write racing the sweep's read of its VL: about 4 cycles of a pass, so the bench
+    // configuration meets it some 8 times; flight is too long to cover
+    if (!$value$plusargs("num_jumps=%d", num_jumps)) num_jumps = (NUM_VL <= 64) ? 2048 : 200;
     void'($urandom(seed));
     errors  = 0;
     cycle   = 0;
