@@ -360,20 +360,21 @@ tb_rx_win8         bench 10G   12 back-to-back 64-byte TT frames in ±135 ns    
                                128 ns; one ns later it is accepted
 =================  ==========  ===============================================  ==============
 
-Results at this writing. On the design before the base-time fix: unit_ing_check and
-unit_ing_check_flight do not build
-(km_ing_check has no ``now_i``); tb_rx_bag_commit fails: VL 5 counts bag_violation 252 (126
-frames on each channel, from 1 to 126 us after the boundary) and 8 integrity errors after them,
-VL 6 counts bag_violation 8 and integrity 6 (the active BAG of 64 us went into the stored TAT
-while the old set passed); tb_rx_win8 passes. With the base-time km_ing_check (base time, expiry
-sweep, its bound checker) all three pass. Sensitivity, private runs: a stand-in km_ing_check
-keeping TAT with the BAG fails the BAG-change case, one without expiry fails the idle case, one
-whose sweep writes a stale expired flag fails the after-jump frames; on km_ing_check itself,
-no expiry mark, a mark never cleared, and a mark written over a frame's write (without the
-unit's checker, which also catches it) each fail unit_ing_check; NUM_WIN = 7 fails
-tb_rx_win8 at run time (the first frame of the 8-window group dropped every cycle) and at every
-commit check. Run time: unit_ing_check 10 s, unit_ing_check_flight 4 s (plus about 30 s to build each),
-tb_rx_bag_commit 22 s, tb_rx_win8 22 s (top-level build shared).
+Results at this writing, with the base-time km_ing_check (base time, expiry sweep, its bound
+checker): unit_ing_check, unit_ing_check_flight, tb_rx_bag_commit and tb_rx_win8 pass. On the
+design before it, the unit benches do not build (no ``now_i``) and tb_rx_bag_commit fails: VL 5
+counts bag_violation 252 (126 frames on each channel, 1 to 126 us after the boundary) and 8
+integrity errors after them; VL 6 counts bag_violation 8 and integrity 6 (the active BAG of
+64 us went into the stored TAT while the old set passed). tb_rx_win8 passed there too.
+
+Sensitivity, private runs: stand-ins for km_ing_check that keep TAT with the BAG, have no
+expiry, or write a stale expired flag fail the BAG-change case, the idle case and the
+after-jump frames. On km_ing_check itself, no expiry mark, a mark never cleared, and a mark
+written over a frame's write (also without the unit's checker, which catches it too) each fail
+unit_ing_check. NUM_WIN = 7 fails tb_rx_win8 at run time (the first frame of the 8-window group
+dropped every cycle) and at every commit check. Run time: unit_ing_check 10 s,
+unit_ing_check_flight 6 s (about 30 s to build each), tb_rx_bag_commit and tb_rx_win8 22 s each
+(top-level build shared).
 
 Not covered: expiry of the redundancy deadlines at the top level (the unit bench covers policing
 only); a stored time left more than 2^39 ns without a sweep (the sweep is given time by design);
