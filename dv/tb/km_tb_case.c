@@ -196,6 +196,8 @@ int tb_load_case(const char *path) {
       m->bank = atoi(b);
       m->cycle_rel = atoi(c3);
       m->kind = !strcmp(d, "late") ? TB_COMMIT_LATE : !strcmp(d, "crc") ? TB_COMMIT_CRC : TB_COMMIT_OK;
+      // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
+      if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
@@ -326,6 +328,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "run")) tb.run_ns = v;
       else if (!strcmp(a, "reset_at")) tb.reset_at = v;
       else if (!strcmp(a, "rc_jitter")) tb.rc_jitter = v;
+      else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
       else if (!strcmp(a, "max_cycles")) tb.max_cycles = (int)v;
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;
