@@ -244,6 +244,49 @@ channel mask (binding at admission), TT ring flush on a commit (no case drops a 
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
 
+Dead PHY clocks and rate changes on the cable
+---------------------------------------------
+
+Cases from ``dv/tests/gen/gen_phy_dead.py``, make fragment ``dv/tb/phy_dead.mk``, support in
+``dv/tb/km_tb_phy.c``. ``opt clk_stop`` holds one PHY clock low for a time (``km_tb_clk``); a
+receive model back from a stop starts clean. The model's rules: a PHY clock without an edge for
+at most 2 us is dead; on transmit the frame on the wire and later frames for that adapter are
+lost until the clock returns or a commit moves the port to another rate (the frames the tb lets
+go missing are listed in the run log; none before the stop), and the cut frame must not end
+whole or more than six PHY cycles after the clock returns; on receive the cut frame is a PHY
+error (rx, phy_err; rx_octets anything up to its length). ``opt partner_rate`` makes the link
+partner follow commits: a frame goes at the partner's rate when it starts, none ends past a
+rate-changing boundary, it arrives one cable delay later at the adapter of its own rate, and
+during TRANSITION both adapters receive, after it only the active one; its stamp is judged at
+its own rate (``opt ts_tol``).
+
+=================  ==========  ===============================================  ==============
+test               config      what                                             case
+=================  ==========  ===============================================  ==============
+tb_phy_dead_tx     bench 10G   ch1 on MII: TT (2 VLs), RC and BE; its MII       dead PHY clock
+                   + 100M/1G   transmit clock stops 8 us into a TT frame; a
+                               commit moves ch1 to GMII at 400 us; the clock
+                               returns at 450 us; a commit moves ch1 back to
+                               MII at 700 us. TT times on GMII and MII, ch0
+                               untouched, DONE and RATE_ACTIVE, no stale half
+                               frame, only the rule's frames missing
+tb_phy_dead_rx     bench 10G   ch1's GMII receive clock stops 6 us into a       dead PHY clock
+                   + 1G/10G    1,500-byte frame, 14 us before a commit moves
+                               ch1 to XGMII; frames every 2 us on XGMII from
+                               500 ns after the boundary (inside the mux's
+                               stuck-frame limit of two maximum frames); the
+                               clock returns, a commit moves ch1 back to GMII
+tb_rx_rate_cable   bench 10G   ch1 and its partner go from 10G to 1G at the     rate change on
+                   + 1G        400 us boundary over 500 ns of cable: a 64-byte  the cable
+                               RC frame ending 2.4 ns before the boundary, a
+                               TT frame before it (windows in both banks), RC
+                               and BE on both sides, a 10G frame after
+                               TRANSITION (not received); each delivered once,
+                               stamps within 4 ns of the SFD at their own rate
+tb_rx_rate_cable0  bench 10G   the same without cable delay                     as above
+                   + 1G
+=================  ==========  ===============================================  ==============
+
 Cover points
 ------------
 

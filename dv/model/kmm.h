@@ -134,6 +134,7 @@ typedef struct kmm_rxexp {
   int cls, ch, vl;
   uint16_t vl_id;
   uint64_t ts;                      /* SFD time */
+  int rate;                         /* rate it was received at */
   kmm_frame_t f;                    /* destination through SN (FCS stripped) */
 } kmm_rxexp_t;
 

@@ -547,7 +547,6 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
 }
 
 int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int phy_err) {
-  (void)rate;
   kmm_es_commit_apply(es, sfd);
   int vl;
   int v = rx_verdict(es, ch, f, sfd, phy_err, &vl);
@@ -562,6 +561,7 @@ int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd
   x->vl = vl;
   x->vl_id = vl >= 0 ? es->cfg.vl[vl].vl_id : 0;
   x->ts = sfd;
+  x->rate = rate;
   x->f = *f;
   x->f.len -= 4;  // FCS stripped
   rxq_push(&es->rx_exp[x->cls], x);

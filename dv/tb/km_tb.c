@@ -220,7 +220,7 @@ static void start_reset(void) {
 }
 
 /* ---------------------------------------------------------------- phases */
-static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int err_at) {
+static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int err_at, int rate) {
   tb_phyq_t *q = &tb.phyq[ch];
   if (q->n >= TB_PHYQ) {
     tb_error("receive PHY queue of ch%d full: stimulus too dense", ch);
@@ -231,6 +231,7 @@ static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int e
   e->f = *f;
   e->lane4 = lane4;
   e->err_at = err_at;
+  e->rate = rate;
 }
 
 static void run_traffic(void) {
@@ -238,14 +239,28 @@ static void run_traffic(void) {
   while (tb.net_next < tb.nnet &&
          (double)(tb.t0 + tb.netf[tb.net_next].t_rel) <= tb.now_dut) {
     tb_net_frame_t *n = &tb.netf[tb.net_next++];
-    phyq_push(n->ch, (double)(tb.t0 + n->t_rel), &n->f, n->lane4, n->err_at);
+    double due = (double)(tb.t0 + n->t_rel);
+    int rate = n->rate;
+    if (tb_partner_on()) {  // the record's time is the partner's start of frame
+      tb_partner_send(n->ch, &due, &rate, n->f.len);
+      due += tb.net.link_delay[n->ch];
+    }
+    phyq_push(n->ch, due, &n->f, n->lane4, n->err_at, rate);
   }
   // network model: peers and switches; times there are global (simulation) ns
   kmm_net_run(&tb.net, (uint64_t)tb.now_sim);
   kmm_net_ev_t ev;
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
-    while (kmm_net_to_es(&tb.net, ch, (uint64_t)tb.now_sim, &ev))
-      phyq_push(ch, tb.now_dut, &ev.f, ev.lane4, ev.err ? 14 : -1);
+    while (kmm_net_to_es(&tb.net, ch, (uint64_t)tb.now_sim, &ev)) {
+      double due = tb.now_dut;
+      int rate = -1;
+      if (tb_partner_on()) {  // sent one cable delay ago, at the partner's rate then
+        due -= tb.net.link_delay[ch];
+        tb_partner_send(ch, &due, &rate, ev.f.len);
+        due += tb.net.link_delay[ch];
+      }
+      phyq_push(ch, due, &ev.f, ev.lane4, ev.err ? 14 : -1, rate);
+    }
   kmm_es_advance(&tb.es, (uint64_t)tb.now_dut);
   tb_commit_poll();
 }
@@ -428,6 +443,7 @@ void km_tb_host_rx_frame(int cls, int ch, int vl, long long ts, int len) {
 
 /* ---------------------------------------------------------------- PHY models */
 void km_tb_phy_tx_byte(int ch, int rate, int i, int b) {
+  tb_phy_tx_byte(ch, rate, i);
   if (i < 2048) tb.txbuf[ch][rate][i] = (uint8_t)b;
 }
 
@@ -436,6 +452,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   f.len = len > 2048 ? 2048 : len;
   memcpy(f.b, tb.txbuf[ch][rate], (size_t)f.len);
   pcap_frame(ch, 0, sof_sim, &f);
+  if (tb_phy_tx_frame(ch, rate, sof_dut, &f)) return;  // cut by a dead clock: judged there
   if (tb.phase < TB_P_RUN && !tb.in_reset_grace) {
     tb_error("frame sent on ch%d before the block was enabled", ch);
     return;
@@ -444,13 +461,16 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   if (!err) kmm_net_from_es(&tb.net, ch, &f, (uint64_t)sof_sim);
 }
 
-/* The PHY model of the configured rate takes the next due frame; the others stay idle. */
+/* The PHY model of the configured rate takes the next due frame; the others stay idle. A frame
+ * the partner sent at a given rate goes to that rate's model. */
 int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, int *lane4, int *err_at) {
   tb_phyq_t *q = &tb.phyq[ch];
-  if (rate != tb.es.cfg.rate[ch] || q->n == 0 || tb.phy_busy[ch]) return 0;  // follows commits
+  if (q->n == 0 || tb.phy_busy[ch]) return 0;
   tb_phyq_ent_t *e = &q->e[q->head];
+  if (rate != (e->rate >= 0 ? e->rate : tb.es.cfg.rate[ch])) return 0;  // follows commits
   if (e->due > dut_ns) return 0;
   tb.phy_cur[ch] = *e;
+  tb.phy_cur[ch].rate = rate;
   q->head = (q->head + 1) % TB_PHYQ;
   q->n--;
   tb.phy_busy[ch] = 1;
@@ -468,8 +488,10 @@ void km_tb_phy_rx_sfd(int ch, int rate, double sfd_sim, double sfd_dut) {
   tb_phyq_ent_t *e = &tb.phy_cur[ch];
   double byte_ns = (double)kmm_byte_time_ps(rate) / 1000.0;
   pcap_frame(ch, 1, sfd_sim - 7.0 * byte_ns, &e->f);
-  if (tb.in_reset_grace) return;
-  int verdict = kmm_es_rx(&tb.es, ch, rate, &e->f, (uint64_t)llround(sfd_dut), e->err_at >= 0);
+  if (tb.in_reset_grace || tb_phy_rx_stale(ch, rate, sfd_dut)) return;
+  int cut = tb_phy_rx_cut(ch, rate, sfd_dut, e->f.len);
+  int verdict =
+      kmm_es_rx(&tb.es, ch, rate, &e->f, (uint64_t)llround(sfd_dut), e->err_at >= 0 || cut);
   if (verdict == KMM_RX_PAUSE) tb_txchk_pause_rx(ch, rate, &e->f, sfd_dut);
   if (verdict == KMM_RX_PCF) tb_pcf_seen(ch, rate, &e->f, sfd_dut);
 }
@@ -486,6 +508,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sb_final();
   tb_txchk_final();
   tb_commit_final();
+  tb_phy_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

@@ -28,6 +28,7 @@ typedef struct {
 
 typedef struct {
   int ch, lane4, err_at;
+  int rate;                         /* -1: the partner's rate; else forced (rate=) */
   uint64_t t_rel;
   kmm_frame_t f;
 } tb_net_frame_t;
@@ -35,6 +36,7 @@ typedef struct {
 typedef struct {                    /* a frame waiting for a channel's receive PHY */
   double due;                       /* DUT ns */
   int lane4, err_at;
+  int rate;                         /* adapter that gets it; -1 the active rate at the time */
   kmm_frame_t f;
 } tb_phyq_ent_t;
 
@@ -215,6 +217,18 @@ void tb_txchk_be(int ch, double sof, const kmm_frame_t *f);
 void tb_txchk_rc(int ch, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
 int tb_txchk_tt_shuffle_ok(int ch, int vl, uint64_t dispatch, double d, int rate);
 int tb_txchk_be_may_drop(int ch, const kmm_txexp_t *m);
+/* dead PHY clocks and the link partner's rate (km_tb_phy.c) */
+int tb_phy_opt(const char *name, const char *line);
+void tb_phy_tx_byte(int ch, int rate, int i);
+int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
+int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
+uint64_t tb_phy_ctr_slack(int ch, int k);
+int tb_phy_rx_cut(int ch, int rate, double sfd, int len);
+int tb_phy_rx_stale(int ch, int rate, double sfd);
+void tb_partner_send(int ch, double *t, int *rate, int len);
+int tb_partner_on(void);
+double tb_phy_ts_tol(int ch, int rate, double dts);
+void tb_phy_final(void);
 
 #ifdef __cplusplus
 }

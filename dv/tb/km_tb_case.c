@@ -270,6 +270,8 @@ int tb_load_case(const char *path) {
       n->lane4 = strstr(c3, "lane4") != NULL;
       const char *e = strstr(c3, "err=");
       n->err_at = e ? atoi(e + 4) : -1;
+      const char *r = strstr(c3, "rate=");  // sent at this rate whatever the partner's bank
+      n->rate = r ? rate_of(r + 5) : -1;
       if (hex_frame(strrchr(line, ' ') + 1, &n->f) <= 0 || n->ch >= c->num_ch) {
         tb_error("case line %d: bad network frame", lineno);
         continue;
@@ -340,6 +342,7 @@ int tb_load_case(const char *path) {
       } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
+      else if (tb_phy_opt(a, line)) continue;
       else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);

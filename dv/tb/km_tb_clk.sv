@@ -1,4 +1,5 @@
-// Free-running testbench clock with its own ppm offset and start phase, both from the seed.
+// Free-running testbench clock with its own ppm offset and start phase, both from the seed; a
+// case may stop a PHY clock for a while (it then holds low).
 module km_tb_clk #(
     parameter real PERIOD_NS = 2.0,
     parameter int  ID        = 0
@@ -20,6 +21,13 @@ module km_tb_clk #(
     half_ns = PERIOD_NS * (1.0 + ppm * 1.0e-6) / 2.0;
     clk = 1'b0;
     #(1.0 + km_tb_clock_phase(seed, ID) * PERIOD_NS);  // after the power-on reset edge
-    forever #(half_ns) clk = ~clk;
+    if (km_tb_clk_gated(ID) != 0) begin
+      forever begin
+        #(half_ns);
+        if (clk || km_tb_clk_stopped(ID) == 0) clk = ~clk;
+      end
+    end else begin
+      forever #(half_ns) clk = ~clk;
+    end
   end
 endmodule

@@ -105,6 +105,12 @@ package km_tb_dpi_pkg;
     input real sfd_dut
   );
   import "DPI-C" function void km_tb_phy_rx_end(input int ch);
+  import "DPI-C" function int km_tb_clk_gated(input int id);
+  import "DPI-C" function int km_tb_clk_stopped(input int id);
+  import "DPI-C" function int km_tb_phy_tx_dead(
+    input int ch,
+    input int rate
+  );
 
   // local time of the block at the last core clock edge, and that edge's simulation time
   real core_edge_ns = 0.0;

@@ -17,6 +17,7 @@ module km_tb_gmii #(
   import km_tb_dpi_pkg::*;
 
   localparam int RATE = 1;
+  localparam real PHY_NS = 8.0;
   localparam int PREAMBLE_55 = 7;
   localparam int IFG_BYTES = 12;
 
@@ -32,9 +33,10 @@ module km_tb_gmii #(
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
+  // (the first edge after a stopped clock keeps the last period)
   always @(posedge tx_clk) begin
-    tx_period_ns = $realtime - tx_edge_ns;
-    tx_edge_ns   = $realtime;
+    if ($realtime - tx_edge_ns < 4.0 * PHY_NS) tx_period_ns = $realtime - tx_edge_ns;
+    tx_edge_ns = $realtime;
   end
 
   always @(posedge tx_clk) begin
@@ -61,7 +63,7 @@ module km_tb_gmii #(
         mon_len++;
       end
     end else if (mon_active != 0) begin
-      if (tx_er) $error("gmii ch%0d: tx_er without tx_en", CH);
+      if (tx_er && km_tb_phy_tx_dead(CH, RATE) == 0) $error("gmii ch%0d: tx_er without tx_en", CH);
       km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, mon_err, mon_len);
       mon_active = 0;
     end
@@ -96,8 +98,19 @@ module km_tb_gmii #(
     for (int i = 0; i < IFG_BYTES; i++) push_byte(1'b0, 8'h00);
   endtask
 
+  real rx_edge_ns = 0.0;
+
   always @(negedge rx_clk) begin
     sfd_now = 0;
+    if (rst_n && rx_edge_ns > 0.0 && $realtime - rx_edge_ns > 4.0 * PHY_NS) begin
+      // back from a stopped clock: the cut frame has left the cable, start clean
+      byte_d.delete();
+      byte_dv.delete();
+      byte_er.delete();
+      byte_sfd.delete();
+      frame_open = 0;
+    end
+    rx_edge_ns = $realtime;
     if (!rst_n) begin
       byte_d.delete();
       byte_dv.delete();

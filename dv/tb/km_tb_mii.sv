@@ -17,6 +17,7 @@ module km_tb_mii #(
   import km_tb_dpi_pkg::*;
 
   localparam int RATE = 2;
+  localparam real PHY_NS = 40.0;
   localparam int PREAMBLE_NIBBLES = 15;  // 0x5 nibbles before the SFD's 0xD
   localparam int IFG_NIBBLES = 24;
 
@@ -33,9 +34,10 @@ module km_tb_mii #(
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
+  // (the first edge after a stopped clock keeps the last period)
   always @(posedge tx_clk) begin
-    tx_period_ns = $realtime - tx_edge_ns;
-    tx_edge_ns   = $realtime;
+    if ($realtime - tx_edge_ns < 4.0 * PHY_NS) tx_period_ns = $realtime - tx_edge_ns;
+    tx_edge_ns = $realtime;
   end
 
   always @(posedge tx_clk) begin
@@ -69,7 +71,8 @@ module km_tb_mii #(
       end
       mon_nib++;
     end else if (mon_active != 0) begin
-      if ((mon_nib - PREAMBLE_NIBBLES) % 2 == 0) begin
+      // a frame cut by a stopped clock may end anywhere: the C side judges it
+      if ((mon_nib - PREAMBLE_NIBBLES) % 2 == 0 && km_tb_phy_tx_dead(CH, RATE) == 0) begin
         $error("mii ch%0d: frame ends on half a byte", CH);
         mon_err = 1;
       end
@@ -112,8 +115,19 @@ module km_tb_mii #(
     for (int i = 0; i < IFG_NIBBLES; i++) push_nib(1'b0, 4'h0);
   endtask
 
+  real rx_edge_ns = 0.0;
+
   always @(negedge rx_clk) begin
     sfd_now = 0;
+    if (rst_n && rx_edge_ns > 0.0 && $realtime - rx_edge_ns > 4.0 * PHY_NS) begin
+      // back from a stopped clock: the cut frame has left the cable, start clean
+      nib_d.delete();
+      nib_dv.delete();
+      nib_er.delete();
+      nib_sfd.delete();
+      frame_open = 0;
+    end
+    rx_edge_ns = $realtime;
     if (!rst_n) begin
       nib_d.delete();
       nib_dv.delete();

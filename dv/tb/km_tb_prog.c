@@ -164,7 +164,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
       uint64_t want = tb.es.pc[ch][k - 100];
       // the MAC may stop counting an oversize frame's octets past the maximum frame
       uint64_t slack = k - 100 == KMM_PC_RX_OCTETS ? tb.es.rx_octets_slack[ch] : 0;
-      if (got > want || got + slack < want)
+      if (got > want + tb_phy_ctr_slack(ch, k - 100) || got + slack < want)
         tb_error("port %d counter %s = %llu, model %llu", ch, kmm_pc_name[k - 100],
                  (unsigned long long)got, (unsigned long long)want);
       return;
@@ -174,10 +174,11 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
       return;
     }
     uint64_t want = tb.es.pc[ch][k];
+    uint64_t dead = tb_phy_ctr_slack(ch, k);  // frames a dead PHY clock took, counted somewhere
     if (k == KMM_PC_TT_EMPTY) {
       // the block may dispatch empty slots between its enable and the first traffic cycle
       uint64_t cycles = (uint64_t)((tb.t0 - tb.enable_dut) / (double)kmm_cc_dur(&tb.es)) + 2;
-      uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch];
+      uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch] + dead;
       if (data < want || data > want + slack)
         tb_error("port %d counter tt_empty = %u, model %llu (+%llu before traffic)", ch, data,
                  (unsigned long long)want, (unsigned long long)slack);
@@ -189,6 +190,12 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
       if (data < want || data > want + phy)
         tb_error("port %d counter fcs_err = %u, model %llu (+%llu PHY-error frames)", ch, data,
                  (unsigned long long)want, (unsigned long long)phy);
+      return;
+    }
+    if (dead) {
+      if (data < want || data > want + dead)
+        tb_error("port %d counter %s = %u, model %llu (+%llu frames of the dead clock)", ch,
+                 kmm_pc_name[k], data, (unsigned long long)want, (unsigned long long)dead);
       return;
     }
     if (data != (uint32_t)(want > 0xFFFFFFFFull ? 0xFFFFFFFFull : want))

@@ -18,6 +18,8 @@ static void describe(const char *what, int ch, const kmm_frame_t *f, double t) {
   tb_error("%s: ch%d len %d at %.1f ns, header %s", what, ch, f->len, t, hex);
 }
 
+static double take_sof;  /* start of the frame being matched: when a skipped one shows lost */
+
 /* Find the expectation matching f in q; entries before it are reported missing. */
 static kmm_txexp_t *take(kmm_txq_t *q, const kmm_frame_t *f, int ch, const char *qname) {
   int pos = 0;
@@ -28,6 +30,10 @@ static kmm_txexp_t *take(kmm_txq_t *q, const kmm_frame_t *f, int ch, const char 
   for (int i = 0; i < pos; i++) {
     kmm_txexp_t *m = kmm_txq_pop(q);
     if (q == &tb.es.be_exp[ch] && tb_txchk_be_may_drop(ch, m)) {  // counted by the block
+      free(m);
+      continue;
+    }
+    if (tb_phy_may_lose(ch, m, take_sof)) {  // taken by a dead PHY clock, as the rule allows
       free(m);
       continue;
     }
@@ -68,6 +74,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     return;
   }
   kmm_es_advance(es, (uint64_t)sof);
+  take_sof = sof;
   if ((uint32_t)(dest >> 16) == c->ct_marker) {
     uint16_t vl_id = (uint16_t)dest;
     int idx = vl_id & (c->num_vl - 1);
@@ -174,8 +181,8 @@ void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f) {
   if (cls != KMM_CLS_BE && (uint16_t)vl != e->vl_id)
     tb_error("delivery on ch%d carries VL 0x%04x, expected 0x%04x", ch, vl, e->vl_id);
   double dts = (double)ts - (double)e->ts;
-  int rate = es->cfg.rate[ch];
-  if (fabs(dts) > tb.tol_ts[rate])
+  int rate = tb_partner_on() ? e->rate : es->cfg.rate[ch];  // partner mode: the frame's own rate
+  if (fabs(dts) > tb_phy_ts_tol(ch, rate, dts))
     tb_error("delivery on ch%d: time stamp %llu is %.1f ns from the SFD at the pins (%llu)", ch,
              (unsigned long long)ts, dts, (unsigned long long)e->ts);
   tb.rx_seen[cls]++;
@@ -202,16 +209,19 @@ void tb_sb_final(void) {
   for (int ch = 0; ch < es->cfg.num_ch; ch++) {
     kmm_txexp_t *e;
     while ((e = kmm_txq_pop(&es->tt_exp[ch])) != NULL) {
-      describe("TT frame never sent", ch, &e->f, (double)e->t_min);
+      if (!tb_phy_may_lose(ch, e, INFINITY))
+        describe("TT frame never sent", ch, &e->f, (double)e->t_min);
       free(e);
     }
     while ((e = kmm_txq_pop(&es->be_exp[ch])) != NULL) {
-      describe("BE frame never sent", ch, &e->f, (double)e->t_min);
+      if (!tb_phy_may_lose(ch, e, INFINITY))
+        describe("BE frame never sent", ch, &e->f, (double)e->t_min);
       free(e);
     }
     for (int v = 0; v < es->cfg.num_vl; v++)
       while ((e = kmm_txq_pop(&es->rc_exp[ch][v])) != NULL) {
-        describe("RC frame never sent", ch, &e->f, (double)e->t_min);
+        if (!tb_phy_may_lose(ch, e, INFINITY))
+          describe("RC frame never sent", ch, &e->f, (double)e->t_min);
         free(e);
       }
   }

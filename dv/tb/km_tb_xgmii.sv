@@ -15,6 +15,7 @@ module km_tb_xgmii #(
   import km_tb_dpi_pkg::*;
 
   localparam int RATE = 0;
+  localparam real PHY_NS = 6.4;
   localparam real BYTE_NS = 0.8;
   localparam int PREAMBLE_55 = 6;  // after /S/
   localparam int IFG_LANES = 12;
@@ -41,9 +42,10 @@ module km_tb_xgmii #(
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
+  // (the first edge after a stopped clock keeps the last period)
   always @(posedge tx_clk) begin
-    tx_period_ns = $realtime - tx_edge_ns;
-    tx_edge_ns   = $realtime;
+    if ($realtime - tx_edge_ns < 4.0 * PHY_NS) tx_period_ns = $realtime - tx_edge_ns;
+    tx_edge_ns = $realtime;
   end
 
   always @(posedge tx_clk) begin
@@ -130,8 +132,18 @@ module km_tb_xgmii #(
   endtask
 
   // drive on the falling edge so the block samples stable data on the rising one
+  real rx_edge_ns = 0.0;
+
   always @(negedge rx_clk) begin
     sfd_lane = -1;
+    if (rst_n && rx_edge_ns > 0.0 && $realtime - rx_edge_ns > 4.0 * PHY_NS) begin
+      // back from a stopped clock: the cut frame has left the cable, start clean
+      lane_c.delete();
+      lane_d.delete();
+      lane_sfd.delete();
+      frame_open = 0;
+    end
+    rx_edge_ns = $realtime;
     if (!rst_n) begin
       lane_c.delete();
       lane_d.delete();

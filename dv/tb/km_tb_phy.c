@@ -1,0 +1,297 @@
+/* Top-level testbench: PHY clocks that stop and return (case option clk_stop), the frames a dead
+ * clock may take, and a link partner that changes rate at a commit boundary behind its cable. */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "km_tb.h"
+
+#ifdef __cplusplus
+extern "C" {  // DPI entry points keep C linkage under Verilator's C++ build
+#endif
+
+#define TB_MAX_STOP 4
+#define TB_CLK_ID_PHY 2           /* km_tb_top: then six per channel, xgmii/gmii/mii x tx/rx */
+#define TB_TAIL_CYCLES 6.0        /* PHY cycles after the clock returns for the cut frame to end */
+
+enum { TB_DIR_TX, TB_DIR_RX };
+
+typedef struct {
+  int ch, rate, dir;
+  uint64_t stop_rel, start_rel;   /* ns from the first traffic cycle; start 0: never returns */
+  int stopped, cut_seen, cut_open;
+  double cut_sof, cut_end;
+  uint64_t lost;                  /* expected frames the dead clock took */
+} tb_stop_t;
+
+static int nstop;
+static tb_stop_t stops[TB_MAX_STOP];
+static int partner_rate;          /* opt partner_rate: the partner follows commits (step 3) */
+static double ts_tol;             /* opt ts_tol: receive stamp tolerance, ns (0: per rate) */
+static double open_sof[KMM_MAX_CH][KMM_NUM_RATE];
+static int tx_open[KMM_MAX_CH][KMM_NUM_RATE];
+static double stamp_err_max[KMM_NUM_RATE];
+static uint64_t stamp_n[KMM_NUM_RATE], stale_rx;
+
+static const double phy_ns[KMM_NUM_RATE] = {6.4, 8.0, 40.0};
+static const char *const phy_name[KMM_NUM_RATE] = {"xgmii", "gmii", "mii"};
+
+static double t_abs(uint64_t rel) { return (double)(tb.t0 + rel); }
+static int running(void) { return tb.phase >= TB_P_RUN && tb.phase <= TB_P_DONE; }
+
+static int rate_name(const char *s) {
+  if (!strcmp(s, "xgmii")) return KMM_RATE_10G;
+  if (!strcmp(s, "gmii")) return KMM_RATE_1G;
+  if (!strcmp(s, "mii")) return KMM_RATE_100M;
+  return -1;
+}
+
+int tb_phy_opt(const char *name, const char *line) {
+  if (!strcmp(name, "partner_rate")) {
+    partner_rate = atoi(line + strlen("opt partner_rate"));
+    return 1;
+  }
+  if (!strcmp(name, "ts_tol")) {
+    ts_tol = atof(line + strlen("opt ts_tol"));
+    return 1;
+  }
+  if (strcmp(name, "clk_stop")) return 0;
+  // opt clk_stop <ch> <mii|gmii|xgmii> <tx|rx> <t_stop> <t_start>
+  char phy[16], dir[8];
+  int ch;
+  unsigned long long t_stop, t_start;
+  if (nstop >= TB_MAX_STOP ||
+      sscanf(line, "%*s %*s %d %15s %7s %llu %llu", &ch, phy, dir, &t_stop, &t_start) != 5 ||
+      ch < 0 || ch >= tb.cfg.num_ch || rate_name(phy) < 0 || (t_start && t_start <= t_stop)) {
+    tb_error("case: bad clk_stop option: %s", line);
+    return 1;
+  }
+  tb_stop_t *s = &stops[nstop++];
+  memset(s, 0, sizeof(*s));
+  s->ch = ch;
+  s->rate = rate_name(phy);
+  s->dir = !strcmp(dir, "rx") ? TB_DIR_RX : TB_DIR_TX;
+  s->stop_rel = t_stop;
+  s->start_rel = t_start;
+  if (t_start > tb.last_stim) tb.last_stim = t_start;
+  return 1;
+}
+
+static tb_stop_t *stop_of(int ch, int rate, int dir) {
+  for (int i = 0; i < nstop; i++)
+    if (stops[i].ch == ch && stops[i].rate == rate && stops[i].dir == dir) return &stops[i];
+  return NULL;
+}
+
+static tb_stop_t *stop_of_id(int id) {
+  int k = id - TB_CLK_ID_PHY;
+  if (k < 0) return NULL;
+  return stop_of(k / 6, k % 6 / 2, k % 2);
+}
+
+/* ---------------------------------------------------------------- clocks */
+int km_tb_clk_gated(int id) { return stop_of_id(id) != NULL; }
+
+int km_tb_clk_stopped(int id) {
+  tb_stop_t *s = stop_of_id(id);
+  if (!s || !running()) return 0;
+  int stop = tb.now_dut >= t_abs(s->stop_rel) &&
+             (!s->start_rel || tb.now_dut < t_abs(s->start_rel));
+  const char *dir = s->dir ? "rx" : "tx";
+  if (stop && !s->stopped) {
+    printf("tb: ch%d %s %s clock stops at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
+    // a receive frame cut here has left the cable: the next one may go to another adapter
+    if (s->dir == TB_DIR_RX && tb.phy_busy[s->ch] && tb.phy_cur[s->ch].rate == s->rate)
+      tb.phy_busy[s->ch] = 0;
+  } else if (!stop && s->stopped) {
+    printf("tb: ch%d %s %s clock returns at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
+  }
+  s->stopped = stop;
+  return stop;
+}
+
+/* ---------------------------------------------------------------- transmit */
+void tb_phy_tx_byte(int ch, int rate, int i) {
+  if (i == 0) {
+    tx_open[ch][rate] = 1;
+    open_sof[ch][rate] = tb.now_dut;
+  }
+}
+
+/* The open frame began before this clock stopped: what ends it is the cut, judged here. */
+int km_tb_phy_tx_dead(int ch, int rate) {
+  tb_stop_t *s = stop_of(ch, rate, TB_DIR_TX);
+  return s && running() && tx_open[ch][rate] && open_sof[ch][rate] < t_abs(s->stop_rel) &&
+         tb.now_dut >= t_abs(s->stop_rel);
+}
+
+int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f) {
+  int dead = km_tb_phy_tx_dead(ch, rate);
+  tx_open[ch][rate] = 0;
+  if (!dead) return 0;
+  tb_stop_t *s = stop_of(ch, rate, TB_DIR_TX);
+  s->cut_seen = 1;
+  s->cut_sof = sof;
+  s->cut_end = tb.now_dut;
+  double tail = tb.now_dut - t_abs(s->start_rel);
+  printf("tb: ch%d frame from %.0f ns cut by the dead clock: %d bytes on the wire, ended %.0f ns "
+         "after the clock returned\n",
+         ch, sof, f->len, tail);
+  if (kmm_fcs_ok(f))
+    tb_error("ch%d: the frame cut by the dead clock went out whole (stale half frame sent)", ch);
+  else if (tail > TB_TAIL_CYCLES * phy_ns[rate])
+    tb_error("ch%d: the frame cut by the dead clock went on %.0f ns after the clock returned "
+             "(stale half frame)",
+             ch, tail);
+  return 1;
+}
+
+/* End of the time a dead clock may take frames: its return, or the boundary of the first
+ * commit after the stop that moves the port to another rate. */
+static double dead_until(const tb_stop_t *s) {
+  double end = s->start_rel ? t_abs(s->start_rel) : INFINITY;
+  for (int i = 0; i < tb.cm.ncommit; i++) {
+    const tb_commit_t *m = &tb.cm.commit[i];
+    const kmm_cfg_t *b = m->bank ? tb.cm.bank[m->bank] : &tb.cfg;
+    if (!m->issued || m->kind != TB_COMMIT_OK || b->rate[s->ch] == s->rate) continue;
+    double t = (double)kmm_cc_start(&tb.es, m->target);
+    if (t > t_abs(s->stop_rel) && t < end) end = t;
+  }
+  return end;
+}
+
+/* The rule: the frame in progress on a dead adapter is lost, and later frames for it until the
+ * clock returns or the port leaves that rate. 'later' is when the loss shows (the start of a
+ * later frame of the queue, INFINITY at the end); losses before the stop are never allowed. */
+int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later) {
+  for (int i = 0; i < nstop; i++) {
+    tb_stop_t *s = &stops[i];
+    if (s->dir != TB_DIR_TX || s->ch != ch || later < t_abs(s->stop_rel)) continue;
+    double from = t_abs(s->stop_rel) - (double)kmm_wire_ns(s->rate, KMM_MAX_FRAME);
+    double until = dead_until(s);
+    int hit = e->cls == KMM_CLS_TT ? (double)e->t_min >= from && (double)e->t_min < until
+                                   : (double)e->t_min < until;
+    if (!hit) continue;
+    s->lost++;
+    if (s->lost <= 8)
+      printf("tb: ch%d %s frame (%.0f ns) lost to the dead clock, as allowed\n", ch,
+             e->cls == KMM_CLS_TT ? "TT" : e->cls == KMM_CLS_RC ? "RC" : "BE", (double)e->t_min);
+    return 1;
+  }
+  return 0;
+}
+
+/* Frames a dead clock took may show in any of the transmit-side drop counters (which one is
+ * not specified), and the cut frame in tx and its octets: the allowed excess over the model. */
+uint64_t tb_phy_ctr_slack(int ch, int k) {
+  uint64_t n = 0;
+  for (int i = 0; i < nstop; i++)
+    if (stops[i].dir == TB_DIR_TX && stops[i].ch == ch) n += stops[i].lost + 1;
+  if (!n) return 0;
+  switch (k) {
+    case KMM_PC_TX: case KMM_PC_ABORT: case KMM_PC_UNDERRUN: case KMM_PC_HOL_DROP:
+    case KMM_PC_Q_DROP: case KMM_PC_TT_LATE: case KMM_PC_TT_FLUSH: case KMM_PC_TT_EMPTY:
+      return n;
+    case KMM_PC_TX_OCTETS:
+      return n * KMM_MAX_FRAME;
+    default:
+      return 0;
+  }
+}
+
+/* ---------------------------------------------------------------- receive */
+/* A frame whose receive clock stops before its end is ended with an error by the block. */
+int tb_phy_rx_cut(int ch, int rate, double sfd, int len) {
+  tb_stop_t *s = stop_of(ch, rate, TB_DIR_RX);
+  if (!s) return 0;
+  double stop = t_abs(s->stop_rel);
+  double end = sfd + (double)(len + 1) * (double)kmm_byte_time_ps(rate) / 1000.0;
+  if (stop <= sfd || stop > end) return 0;
+  s->cut_seen = 1;
+  s->cut_sof = sfd;
+  printf("tb: ch%d frame with SFD at %.0f ns (%d bytes) cut by the receive clock stop: PHY error\n",
+         ch, sfd, len);
+  tb.es.rx_octets_slack[ch] += (uint64_t)len;  // the block counts the bytes it got
+  return 1;
+}
+
+/* Partner's side of the link: a frame it sends at t goes at the rate of its bank at t, and a
+ * frame that would end after a rate-changing boundary waits for it [step 3]. A frame forced to
+ * a rate keeps it. */
+void tb_partner_send(int ch, double *t, int *rate, int len) {
+  const kmm_es_t *es = &tb.es;
+  if (!partner_rate || *rate >= 0) return;
+  double b;
+  int r_old, r_new;
+  if (es->pend) {
+    b = (double)kmm_cc_start(es, es->pend_cc);
+    r_old = es->cfg.rate[ch];
+    r_new = es->pend_cfg->rate[ch];
+  } else if (es->old_valid) {
+    b = (double)es->switch_t;
+    r_old = es->old_cfg->rate[ch];
+    r_new = es->cfg.rate[ch];
+  } else {
+    *rate = es->cfg.rate[ch];
+    return;
+  }
+  if (*t >= b) {
+    *rate = r_new;
+  } else if (r_new != r_old &&
+             *t + (double)((KMM_PREAMBLE + len) * kmm_byte_time_ps(r_old)) / 1000.0 > b) {
+    *t = b;
+    *rate = r_new;
+  } else {
+    *rate = r_old;
+  }
+}
+
+int tb_partner_on(void) { return partner_rate; }
+
+/* After TRANSITION only the adapter of the active rate receives [partner mode]. */
+int tb_phy_rx_stale(int ch, int rate, double sfd) {
+  kmm_es_t *es = &tb.es;
+  if (!partner_rate) return 0;
+  kmm_es_commit_apply(es, (uint64_t)sfd);
+  if (rate == es->cfg.rate[ch]) return 0;
+  if (es->old_valid && rate == es->old_cfg->rate[ch] && sfd < (double)es->trans_until) return 0;
+  stale_rx++;
+  printf("tb: ch%d frame at rate %d with SFD at %.0f ns, outside TRANSITION: not received\n", ch,
+         rate, sfd);
+  return 1;
+}
+
+double tb_phy_ts_tol(int ch, int rate, double dts) {
+  (void)ch;
+  if (fabs(dts) > stamp_err_max[rate]) stamp_err_max[rate] = fabs(dts);
+  stamp_n[rate]++;
+  return ts_tol > 0.0 ? ts_tol : tb.tol_ts[rate];
+}
+
+void tb_phy_final(void) {
+  static const char *const rname[KMM_NUM_RATE] = {"10G", "1G", "100M"};
+  if (partner_rate || ts_tol > 0.0) {
+    printf("tb: receive stamp error, worst:");
+    for (int r = 0; r < KMM_NUM_RATE; r++)
+      if (stamp_n[r]) printf(" %s %.1f ns over %llu frames;", rname[r], stamp_err_max[r],
+                             (unsigned long long)stamp_n[r]);
+    printf(" %llu frames outside TRANSITION on an old adapter\n", (unsigned long long)stale_rx);
+  }
+  for (int i = 0; i < nstop; i++) {
+    tb_stop_t *s = &stops[i];
+    if (!s->cut_seen && !(s->dir == TB_DIR_TX && tx_open[s->ch][s->rate])) {
+      tb_error("ch%d clock stop at %llu ns cut no frame: the stimulus misses its case", s->ch,
+               (unsigned long long)s->stop_rel);
+      continue;
+    }
+    if (s->dir == TB_DIR_TX && !s->cut_seen && s->start_rel && tb.now_dut > t_abs(s->start_rel))
+      tb_error("ch%d: the frame cut by the dead clock never ended after the clock returned", s->ch);
+    if (s->dir == TB_DIR_TX)
+      printf("tb: ch%d transmit clock stop: %llu expected frames lost, as the rule allows\n", s->ch,
+             (unsigned long long)s->lost);
+  }
+}
+
+#ifdef __cplusplus
+}
+#endif
