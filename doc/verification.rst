@@ -267,7 +267,9 @@ tb_phy_dead_tx     bench 10G   ch1 on MII: TT (2 VLs), RC and BE; its MII       
                    + 100M/1G   transmit clock stops 8 us into a TT frame; a
                                commit moves ch1 to GMII at 400 us; the clock
                                returns at 450 us; a commit moves ch1 back to
-                               MII at 700 us. TT times on GMII and MII, ch0
+                               MII at 700 us; at 758 us the clock stops again
+                               inside a TT frame and returns at 790 us with
+                               no commit. TT times on GMII and MII, ch0
                                untouched, DONE and RATE_ACTIVE, no stale half
                                frame, only the rule's frames missing
 tb_phy_dead_rx     bench 10G   ch1's GMII receive clock stops 6 us into a       dead PHY clock

@@ -66,48 +66,64 @@ int tb_phy_opt(const char *name, const char *line) {
     tb_error("case: bad clk_stop option: %s", line);
     return 1;
   }
+  int d = !strcmp(dir, "rx") ? TB_DIR_RX : TB_DIR_TX;
+  for (int i = 0; i < nstop; i++)  // stops of one clock come in time order, each after a return
+    if (stops[i].ch == ch && stops[i].rate == rate_name(phy) && stops[i].dir == d &&
+        (!stops[i].start_rel || t_stop <= stops[i].start_rel)) {
+      tb_error("case: clk_stop windows of one clock overlap or are out of order: %s", line);
+      return 1;
+    }
   tb_stop_t *s = &stops[nstop++];
   memset(s, 0, sizeof(*s));
   s->ch = ch;
   s->rate = rate_name(phy);
-  s->dir = !strcmp(dir, "rx") ? TB_DIR_RX : TB_DIR_TX;
+  s->dir = d;
   s->stop_rel = t_stop;
   s->start_rel = t_start;
   if (t_start > tb.last_stim) tb.last_stim = t_start;
   return 1;
 }
 
+/* The stop of this clock that began last, by now (a clock may stop more than once). */
 static tb_stop_t *stop_of(int ch, int rate, int dir) {
-  for (int i = 0; i < nstop; i++)
-    if (stops[i].ch == ch && stops[i].rate == rate && stops[i].dir == dir) return &stops[i];
-  return NULL;
+  tb_stop_t *last = NULL;
+  for (int i = 0; i < nstop; i++) {
+    tb_stop_t *s = &stops[i];
+    if (s->ch != ch || s->rate != rate || s->dir != dir) continue;
+    if (!last || (tb.now_dut >= t_abs(s->stop_rel) && s->stop_rel > last->stop_rel)) last = s;
+  }
+  return last;
 }
 
-static tb_stop_t *stop_of_id(int id) {
-  int k = id - TB_CLK_ID_PHY;
-  if (k < 0) return NULL;
-  return stop_of(k / 6, k % 6 / 2, k % 2);
-}
+static int clk_id(const tb_stop_t *s) { return TB_CLK_ID_PHY + 6 * s->ch + 2 * s->rate + s->dir; }
 
 /* ---------------------------------------------------------------- clocks */
-int km_tb_clk_gated(int id) { return stop_of_id(id) != NULL; }
+int km_tb_clk_gated(int id) {
+  for (int i = 0; i < nstop; i++)
+    if (clk_id(&stops[i]) == id) return 1;
+  return 0;
+}
 
 int km_tb_clk_stopped(int id) {
-  tb_stop_t *s = stop_of_id(id);
-  if (!s || !running()) return 0;
-  int stop = tb.now_dut >= t_abs(s->stop_rel) &&
-             (!s->start_rel || tb.now_dut < t_abs(s->start_rel));
-  const char *dir = s->dir ? "rx" : "tx";
-  if (stop && !s->stopped) {
-    printf("tb: ch%d %s %s clock stops at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
-    // a receive frame cut here has left the cable: the next one may go to another adapter
-    if (s->dir == TB_DIR_RX && tb.phy_busy[s->ch] && tb.phy_cur[s->ch].rate == s->rate)
-      tb.phy_busy[s->ch] = 0;
-  } else if (!stop && s->stopped) {
-    printf("tb: ch%d %s %s clock returns at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
+  int any = 0;
+  for (int i = 0; i < nstop && running(); i++) {
+    tb_stop_t *s = &stops[i];
+    if (clk_id(s) != id) continue;
+    int stop = tb.now_dut >= t_abs(s->stop_rel) &&
+               (!s->start_rel || tb.now_dut < t_abs(s->start_rel));
+    const char *dir = s->dir ? "rx" : "tx";
+    if (stop && !s->stopped) {
+      printf("tb: ch%d %s %s clock stops at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
+      // a receive frame cut here has left the cable: the next one may go to another adapter
+      if (s->dir == TB_DIR_RX && tb.phy_busy[s->ch] && tb.phy_cur[s->ch].rate == s->rate)
+        tb.phy_busy[s->ch] = 0;
+    } else if (!stop && s->stopped) {
+      printf("tb: ch%d %s %s clock returns at %.0f ns\n", s->ch, phy_name[s->rate], dir, tb.now_dut);
+    }
+    s->stopped = stop;
+    any |= stop;
   }
-  s->stopped = stop;
-  return stop;
+  return any;
 }
 
 /* ---------------------------------------------------------------- transmit */
@@ -202,17 +218,21 @@ uint64_t tb_phy_ctr_slack(int ch, int k) {
 /* ---------------------------------------------------------------- receive */
 /* A frame whose receive clock stops before its end is ended with an error by the block. */
 int tb_phy_rx_cut(int ch, int rate, double sfd, int len) {
-  tb_stop_t *s = stop_of(ch, rate, TB_DIR_RX);
-  if (!s) return 0;
-  double stop = t_abs(s->stop_rel);
   double end = sfd + (double)(len + 1) * (double)kmm_byte_time_ps(rate) / 1000.0;
-  if (stop <= sfd || stop > end) return 0;
-  s->cut_seen = 1;
-  s->cut_sof = sfd;
-  printf("tb: ch%d frame with SFD at %.0f ns (%d bytes) cut by the receive clock stop: PHY error\n",
-         ch, sfd, len);
-  tb.es.rx_octets_slack[ch] += (uint64_t)len;  // the block counts the bytes it got
-  return 1;
+  for (int i = 0; i < nstop; i++) {
+    tb_stop_t *s = &stops[i];
+    double stop = t_abs(s->stop_rel);
+    if (s->ch != ch || s->rate != rate || s->dir != TB_DIR_RX || stop <= sfd || stop > end)
+      continue;
+    s->cut_seen = 1;
+    s->cut_sof = sfd;
+    printf("tb: ch%d frame with SFD at %.0f ns (%d bytes) cut by the receive clock stop: PHY "
+           "error\n",
+           ch, sfd, len);
+    tb.es.rx_octets_slack[ch] += (uint64_t)len;  // the block counts the bytes it got
+    return 1;
+  }
+  return 0;
 }
 
 /* Partner's side of the link: a frame it sends at t goes at the rate of its bank at t, and a
@@ -287,8 +307,9 @@ void tb_phy_final(void) {
     if (s->dir == TB_DIR_TX && !s->cut_seen && s->start_rel && tb.now_dut > t_abs(s->start_rel))
       tb_error("ch%d: the frame cut by the dead clock never ended after the clock returned", s->ch);
     if (s->dir == TB_DIR_TX)
-      printf("tb: ch%d transmit clock stop: %llu expected frames lost, as the rule allows\n", s->ch,
-             (unsigned long long)s->lost);
+      printf("tb: ch%d %s transmit clock stop at %llu ns: %llu expected frames lost, as the rule "
+             "allows\n",
+             s->ch, phy_name[s->rate], (unsigned long long)s->stop_rel, (unsigned long long)s->lost);
   }
 }
 

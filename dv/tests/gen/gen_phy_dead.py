@@ -53,7 +53,8 @@ def banks(c, rate_sets, acc=()):
 
 def gen_phy_dead_tx():
     """ch1 on MII sends TT, RC and BE; its transmit clock stops inside a TT frame; a commit moves
-    ch1 to GMII; the clock returns while GMII is active; a second commit moves ch1 back to MII."""
+    ch1 to GMII; the clock returns while GMII is active; a second commit moves ch1 back to MII,
+    where the clock stops once more and returns with no commit."""
     c = new_case("phy_dead_tx", "Transmit: MII clock stops mid-frame, commit to GMII and back")
     common_regs(c, ["10G", "100M"], ic_dur=CC)
     tx_pools(c, be_cells=120)
@@ -64,10 +65,11 @@ def gen_phy_dead_tx():
     c.opt("clk_stop", f"1 mii tx {2 * CC + CC // 2 + 40 + 8000} {4 * CC + CC // 2}")
     c.lines.append(f"commit {2 * CC + 80000} 1 4 ok")  # after the stop; ch1 to 1G at 400 us
     c.lines.append(f"commit {5 * CC + 20000} 0 7 ok")  # clock back at 450 us; ch1 to 100M
+    # again inside the VL 2 frame of cycle 7, now without a commit: MII resumes on its return
+    c.opt("clk_stop", f"1 mii tx {7 * CC + CC // 2 + 40 + 8000} {7 * CC + 90000}")
     end = 9 * CC
     c.opt("bp_tx", 10)
     c.opt("rc_jitter", 500000)
-    c.opt("drain", 100000)
     c.opt("max_cycles", (end + 600000) // 2)
     c.load("tt", 1, 100, CC, 1000, end)
     c.load("tt", 2, 200, CC, 3000, end)
