@@ -282,12 +282,26 @@ tb_rx_rate_cable   bench 10G   ch1 and its partner go from 10G to 1G at the     
                    + 1G        400 us boundary over 500 ns of cable: a 64-byte  the cable
                                RC frame ending 2.4 ns before the boundary, a
                                TT frame before it (windows in both banks), RC
-                               and BE on both sides, a 10G frame after
-                               TRANSITION (not received); each delivered once,
-                               stamps within 4 ns of the SFD at their own rate
-tb_rx_rate_cable0  bench 10G   the same without cable delay                     as above
-                   + 1G
+                               and BE on both sides, RC every 13 us from a
+                               peer behind the switch, a 10G frame inside
+                               TRANSITION (received) and one after it (not);
+                               each delivered once, stamps within 4 ns of the
+                               SFD at their own rate
+tb_rx_rate_cable0  bench 10G   the same without cable delay and without the     as above
+                   + 1G        10G frame inside TRANSITION: the control, which
+                               PHY models without cable delay would give
 =================  ==========  ===============================================  ==============
+
+Results on the working tree of this writing (before the PHY interface's fix): tb_rx_rate_cable0
+passes (stamp error at most 2.0 ns at 10G, 1.0 ns at 1G). tb_rx_rate_cable fails: the RC frame
+that ends 2.4 ns before the boundary (SFD 455 ns after it), the TT frame before it (SFD 315 ns
+after) and the 10G frame 7.5 us after the boundary are not delivered and not counted.
+tb_phy_dead_tx fails: when the MII clock returns, the frame it cut goes on to its end, whole
+(9 us after the return), and ch1's TT frames after the 400 us boundary leave 62 to 159 us late on
+GMII; after the second stop the first TT frame on MII is 485 ns late. tb_phy_dead_rx fails: the
+first two frames on XGMII after the boundary (500 ns and 2.5 us after it) are lost uncounted;
+the cut frame itself ends as a PHY error after the mux's stuck-frame limit. Run time 15 to 32 s
+each, the build shared.
 
 Cover points
 ------------

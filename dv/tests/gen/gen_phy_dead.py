@@ -40,6 +40,7 @@ def tt_tables(c, rates, acc=()):
     c.vl(20, 0x0814, "rc", mask=3, bag=50000, jit=5000)
     c.vl(21, 0x0815, "rc", mask=3, flags="rx", bag=100, jit=100)  # received on ch1
     c.vl(22, 0x0816, "rc", mask=3, flags="rx", bag=100, jit=100)  # received on ch0
+    c.vl(23, 0x0817, "rc", mask=3, flags="rx", bag=100, jit=100)  # from a peer behind the switch
 
 
 def banks(c, rate_sets, acc=()):
@@ -131,7 +132,8 @@ def gen_phy_dead_rx():
 def gen_rx_rate_cable(name, link):
     """ch1 and its partner change from 10G to 1G at the 400 us boundary over 'link' ns of cable;
     the partner sends a 64-byte RC frame ending 2.4 ns before the boundary, a TT frame (windows
-    in both banks) before it and frames on both sides; one 10G frame after TRANSITION."""
+    in both banks) before it and frames on both sides; a peer behind the switch sends RC every
+    13 us; one 10G frame after TRANSITION (not received) and, with cable, one inside it."""
     rng = random.Random(53 + link)
     c = new_case(name, f"Receive rate change 10G to 1G with partner over {link} ns of cable")
     common_regs(c, ["10G", "10G"], ic_dur=CC)
@@ -140,6 +142,8 @@ def gen_rx_rate_cable(name, link):
     acc = [(ch, lo, hi, 6) for ch in range(2) for lo, hi in ((0, 3000), (CC - 3000, CC - 1))]
     banks(c, [["10G", "10G"], ["10G", "1G"]], acc)
     c.lines.append(f"switch 1 1000 {link}")
+    # a peer end system behind the switch: network-model frames follow the partner's rate too
+    c.lines.append("peer es 2 020000000020 0817 13000 700 100")
     c.opt("partner_rate", 1)
     c.opt("ts_tol", 4)
     b = 4 * CC
@@ -172,6 +176,8 @@ def gen_rx_rate_cable(name, link):
     c.net_frame(1, b + 1000, be_wire(rng, 200))
     rc(1, b + 3000)
     c.net_frame(1, b + 25000, be_wire(rng, 100), "rate=10G")  # old adapter after TRANSITION
+    if link:
+        c.net_frame(1, b + 7000, be_wire(rng, 100), "rate=10G")  # old adapter inside TRANSITION
     for t in range(b + 5000, b + 60000, 5000):
         mix(t)
     c.net_frame(1, b + CC + 500, vl_wire_frame(0x0806, sn_tt, 46, rng))
