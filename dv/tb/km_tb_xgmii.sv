@@ -89,6 +89,10 @@ module km_tb_xgmii #(
             end else if (d == TERM) begin
               km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, mon_err, mon_len);
               mon_state = MON_IDLE;
+            end else if (d == IDLE && km_tb_phy_tx_dead(CH, RATE) != 0) begin
+              // a frame cut by a stopped clock may end in idle: the C side judges it
+              km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, 1, mon_len);
+              mon_state = MON_IDLE;
             end else begin
               mon_err = 1;  // /E/ marks an aborted frame; the /T/ follows
             end
