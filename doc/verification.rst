@@ -249,16 +249,16 @@ Dead PHY clocks and rate changes on the cable
 
 Cases from ``dv/tests/gen/gen_phy_dead.py``, make fragment ``dv/tb/phy_dead.mk``, support in
 ``dv/tb/km_tb_phy.c``. ``opt clk_stop`` holds one PHY clock low for a time (``km_tb_clk``); a
-receive model back from a stop starts clean. The model's rules: a PHY clock without an edge for
-at most 2 us is dead; on transmit the frame on the wire and later frames for that adapter are
-lost until the clock returns or a commit moves the port to another rate (the frames the tb lets
-go missing are listed in the run log; none before the stop), and the cut frame must not end
-whole or more than six PHY cycles after the clock returns; on receive the cut frame is a PHY
-error (rx, phy_err; rx_octets anything up to its length). ``opt partner_rate`` makes the link
-partner follow commits: a frame goes at the partner's rate when it starts, none ends past a
-rate-changing boundary, it arrives one cable delay later at the adapter of its own rate, and
-during TRANSITION both adapters receive, after it only the active one; its stamp is judged at
-its own rate (``opt ts_tol``).
+receive model back from a stop starts clean. The model's rules: a PHY clock without an edge for at
+most 2 us is dead; on transmit the frame on the wire and later frames for that adapter are lost
+until the clock returns (2 us to see it) or a commit moves the port to another rate (the frames the
+tb lets go missing are listed in the run log; none before the stop), and the cut frame must not end
+whole or more than six PHY cycles after the clock returns; on receive the cut frame is a PHY error
+(rx, phy_err; rx_octets anything up to its length). ``opt partner_rate`` makes the link partner
+follow commits: a frame goes at the partner's rate when it starts, none ends past a rate-changing
+boundary, it arrives one cable delay later at the adapter of its own rate, and during TRANSITION
+both adapters receive, after it only the active one; its stamp is judged at its own rate
+(``opt ts_tol``).
 
 =================  ==========  ===============================================  ==============
 test               config      what                                             case

@@ -12,6 +12,7 @@ extern "C" {  // DPI entry points keep C linkage under Verilator's C++ build
 
 #define TB_MAX_STOP 4
 #define TB_CLK_ID_PHY 2           /* km_tb_top: then six per channel, xgmii/gmii/mii x tx/rx */
+#define TB_ALIVE_NS 2000.0        /* a returned clock counts as running within this */
 #define TB_TAIL_CYCLES 6.0        /* PHY cycles after the clock returns for the cut frame to end */
 
 enum { TB_DIR_TX, TB_DIR_RX };
@@ -162,10 +163,10 @@ int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f) {
   return 1;
 }
 
-/* End of the time a dead clock may take frames: its return, or the boundary of the first
- * commit after the stop that moves the port to another rate. */
+/* End of the time a dead clock may take frames: its return (plus the time to see it running),
+ * or the boundary of the first commit after the stop that moves the port to another rate. */
 static double dead_until(const tb_stop_t *s) {
-  double end = s->start_rel ? t_abs(s->start_rel) : INFINITY;
+  double end = s->start_rel ? t_abs(s->start_rel) + TB_ALIVE_NS : INFINITY;
   for (int i = 0; i < tb.cm.ncommit; i++) {
     const tb_commit_t *m = &tb.cm.commit[i];
     const kmm_cfg_t *b = m->bank ? tb.cm.bank[m->bank] : &tb.cfg;
