@@ -530,6 +530,28 @@ static int rx_pool_short(const kmm_cfg_t *c, int cls) {
   return limit > 0 && limit < (KMM_MAX_FRAME + 63) / 64;
 }
 
+/* GCRA on a base time B kept without the BAG [R6]: a rule set passes if t + JITTER_TOL >= B + BAG.
+ * During TRANSITION the old bank's entry of the same VL is a second rule set [S1]. On acceptance
+ * B = max(t, B + BAG) with the BAG of the set that passed, the active one first; fresh: B = t. */
+static int rc_police(const kmm_es_t *es, int idx, const kmm_vl_t *e, int64_t base, int fresh,
+                     uint64_t t, int64_t *base_out) {
+  if (fresh) {
+    *base_out = (int64_t)t;
+    return 1;
+  }
+  int64_t bag = -1;
+  if ((int64_t)t + (int64_t)e->jitter_tol >= base + (int64_t)e->bag) bag = e->bag;
+  if (bag < 0 && es->old_valid && t < es->trans_until) {
+    const kmm_vl_t *o = &es->old_cfg->vl[idx];
+    if (o->valid && o->rx_en && o->vl_id == e->vl_id && o->cls == KMM_CLS_RC &&
+        (int64_t)t + (int64_t)o->jitter_tol >= base + (int64_t)o->bag)
+      bag = o->bag;
+  }
+  if (bag < 0) return 0;
+  *base_out = (int64_t)t > base + bag ? (int64_t)t : base + bag;
+  return 1;
+}
+
 static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, int phy_err,
                       int *vl_out) {
   kmm_cfg_t *c = &es->cfg;
@@ -594,18 +616,15 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     int sn = f->b[f->len - 5];
     int win = -1;
     uint64_t win_cyc = 0;
-    int64_t tat = s->tat;
+    int64_t base = s->base;
     if (e->cls == KMM_CLS_TT) {
       if (!window_hit(es, ch, idx, t, &win, &win_cyc)) {
         vc[KMM_VC_TT_DROP]++;
         return KMM_RX_TT_WINDOW;
       }
-    } else {
-      if (!fresh && (int64_t)t + (int64_t)e->jitter_tol < s->tat) {  // GCRA [R6]
-        vc[KMM_VC_BAG_VIOL]++;
-        return KMM_RX_BAG;
-      }
-      tat = (fresh || (int64_t)t > s->tat ? (int64_t)t : s->tat) + (int64_t)e->bag;
+    } else if (!rc_police(es, idx, e, s->base, fresh, t, &base)) {
+      vc[KMM_VC_BAG_VIOL]++;
+      return KMM_RX_BAG;
     }
     if (e->integrity && !fresh && sn != 0) {
       int d = kmm_sn_dist(s->psn, sn);
@@ -624,7 +643,7 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
       es->win_cc[ch][win] = win_cyc + 1;
       vc[KMM_VC_TT_RX]++;
     } else {
-      s->tat = tat;
+      s->base = base;
     }
     kmm_red_t *r = &es->red[idx];
     int rfresh = r->fresh || r->tag != vl_id;
@@ -661,7 +680,6 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
 }
 
 int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int phy_err) {
-  (void)rate;
   kmm_es_commit_apply(es, sfd);
   int vl;
   int v = rx_verdict(es, ch, f, sfd, phy_err, &vl);
@@ -676,6 +694,7 @@ int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd
   x->vl = vl;
   x->vl_id = vl >= 0 ? es->cfg.vl[vl].vl_id : 0;
   x->ts = sfd;
+  x->rate = rate;
   x->f = *f;
   x->f.len -= 4;  // FCS stripped
   rxq_push(&es->rx_exp[x->cls], x);
