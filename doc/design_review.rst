@@ -97,7 +97,7 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - Commit armed for cycle 3, then integration loads cycle 1,000,000: shadow locked for ever.
      - Wrap-safe cycle compares; a cycle load while armed re-checks COMMIT_LEAD (late error).
-     - none yet at top level (the COMMIT_CYCLE recheck is not in a project test)
+     - tb_commit_cycle_load (integration on a far cycle number while armed: code 11)
    * - S5
      - M
      - Three SMs at startup: 6 CA echoes in a 4-entry permanence queue; the inverted one is lost.
@@ -112,7 +112,7 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - Integrating on cycle 13 with CC_LOG2 = 3 needs a multiply for cc_start.
      - cc_start valid at the first communication-cycle boundary after integration.
-     - none yet (cc_valid at the first boundary after integration is not checked on its own)
+     - tb_sync_cc_start (integration on cycle 13, CC_LOG2 3)
    * - S8
      - M
      - Static PHY delays differ by rate: transparent clock off after a rate change.
@@ -155,7 +155,7 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - One counter RAM gets 18–21 events per 16.8 slots at line rate; host reads starve.
      - Port counters in flops, VL counters in RAM, guaranteed host slot.
-     - none yet (no test reads per-VL counters under full line-rate event load)
+     - tb_stats_load (two channels, the bench's most; three not run)
    * - R6
      - M
      - "Time since last ≥ BAG − tol" passes a babbler at 1.96× its rate; one window accepts

@@ -10,10 +10,7 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* ``tb_tx_rate`` (seed 46): during the 100 Mbit/s periods of a port whose rate changes at
-  commits, six BE copies on channel 1 never reach a PHY while the port counts ``q_drop`` = 4:
-  two copies are lost with no counter. Not yet diagnosed; an uncounted discard at a rate switch
-  is suspected [T7].
+None.
 
 Not built or not run
 --------------------
@@ -33,9 +30,9 @@ Not covered by a project test
 * SM startup through CS/CA and clique detection: unit bench only, no top-level test.
 * Held-frame launch after loss of synchronization [T1] and held TT frames beside PCF slots [T4]:
   unit bench only.
-* A COMMIT_CYCLE write while armed [S4], cc_valid waiting for the first boundary after
-  integration [S7], the commit image check for more than 8 open windows [R8], and host counter
-  reads under full event load [R5]: no project test.
+* A COMMIT_CYCLE write while armed [S4] (the re-check on a cycle jump is tested), the commit
+  image check for more than 8 open windows [R8], and host counter reads under full event load on
+  three channels [R5] (two are tested): no project test.
 * Diagnostic frame and interrupts: no top-level test.
 
 Weaknesses

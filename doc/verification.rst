@@ -157,10 +157,12 @@ tb_tx_modes    bench 10G   per 40 us cycle preempt, reserve, preempt,        T8,
 tb_tx_hol      bench 1G    TT every 9.3 us, reserve (ch0) and preempt        T8
                            (ch1): 1,514-byte BE frames never fit and leave
                            by HOL_TIMEOUT (100 us), counted ``hol_drop``
-tb_tx_rate     bench 10G   ch1 1G, 100M, 10G, 1G, 100M at four commits       T7
+tb_tx_rate     bench 10G   ch1 1G, 100M, 10G, 1G, 100M at four commits       T7, T8, T9
                + 1G/100M   (``bank``/``commit`` records), long BE frames
                            draining, BE reference limit 2, TT at offset 0
-                           of each switch cycle at the new rate
+                           of each switch cycle at the new rate; BE heads
+                           that cannot fit at 100M drop at HOL_TIMEOUT
+                           (500 us); the model follows the BE queues
 =============  ==========  ================================================  ==============
 
 Run time on an unloaded 8-core machine, build shared: tb_rc_jitter 62 s, tb_rc_prio 43 s,
@@ -244,6 +246,79 @@ channel mask (binding at admission), TT ring flush on a commit (no case drops a 
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
 
+Synchronization-client cycles, commit re-check and counter load
+---------------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_sync_stats.py``, make fragment ``dv/tb/sync_stats.mk``.
+Environment additions:
+
+* ``opt sc_cycles 1`` (``km_tb_sync.c``): the model derives a client's cycles from the INs it
+  sees: the first IN released integrates (origin cycle = its cycle number, start = permanence
+  point − EXPECTED_PIT); the communication cycle starts at the first integration cycle whose low
+  CC_LOG2 bits are zero; TT dispatch starts with the communication cycle after that (the walk
+  starts with the cycle after ``cc_valid`` rises); acceptance windows from the first cycle on.
+  An IN released with another cycle number than the model's is out of schedule: the model takes
+  the new origin from it at once and stages nothing for four cycles (the block's restart and new
+  integration; ``tt_empty`` allows those slots). When the block's ``ic_valid`` or ``cc_valid``
+  rises, its cycle number and start must match the model's (12 ns: two receive stamps), and
+  ``cc_valid`` must not rise before the model's first boundary. Commit targets count from the
+  current cycle. ``opt enable_at`` holds CTRL.EN until a global time, so the first IN seen has a
+  chosen cycle number; ``peer sm ... jump=<n> jump_at=<ns>`` adds n to the SM's cycle numbers
+  from that time.
+* Commit kinds ``recheck`` (COMMIT_STATUS ARMED and LOCKED 20 us after COMMIT, then FAILED code
+  11, unlocked, bank unchanged at the named time) and ``nocycle`` (FAILED code 12).
+* ``opt ctr_poll <n>`` (``km_tb_stats.c``): n per-VL counter reads always in flight during the
+  run, round robin over every counter of every valid VL; each value must not fall below the
+  previous read of that counter nor exceed the model's count. ``+tbus_mon`` (``km_tb_tbus_mon.sv``)
+  times every VL counter request on the table bus to the statistics unit's answer against the
+  unit's bound of 8 core cycles, MEASURED as the worst case.
+* ``opt be_drop 3``: the model follows each channel's BE queue: a push while the queue holds
+  the reference limit drops (``q_drop``); a head that has not started HOL_TIMEOUT after it became
+  head drops (``hol_drop``), the next head's time running from there; no missing replica goes
+  free. Used by tb_tx_rate.
+
+=====================  ==========  ==========================================  ==========
+test                   config      what                                        review
+=====================  ==========  ==========================================  ==========
+tb_commit_cycle_load   bench 10G   SC, one peer SM, CC_LOG2 0: a commit armed   S4
+                                   for a cycle 20 ahead; at 200 us the SM's
+                                   cycle numbers jump by 1,000,000, the client
+                                   loses sync and integrates on the far number:
+                                   the commit ends with code 11, unlocked;
+                                   a commit in the new numbering then switches
+                                   the dispatch table on its named cycle
+tb_sync_cc_start       bench 10G   SC, CC_LOG2 3, enabled so that it           S7
+                                   integrates on integration cycle 13:
+                                   cc_valid at cycle 16's start with the
+                                   model's cycle 2; a commit between
+                                   integration and that boundary fails with
+                                   code 12; TT frames queued before it leave
+                                   from cycle 3 at their dispatch times;
+                                   window frames before the boundary drop
+                                   (tt_drop), later ones are taken; a commit
+                                   lands on cycle 5 with new offsets and
+                                   windows
+tb_stats_load          bench 10G   both channels, both ways, 64-byte frames    R5
+                                   every 70 ns per channel: eight peer RC VLs
+                                   in (rx_ok, redundant), four RC VLs and BE
+                                   out (tx); two per-VL counter reads in
+                                   flight throughout; every counter equals
+                                   the model at the end, the overflow flag
+                                   stays clear
+=====================  ==========  ==========================================  ==========
+
+The bench has two channels, so tb_stats_load loads two, not the three of the review's case; the
+flight configuration (three channels) is not run with this load.
+
+tb_tx_rate, seed 46 (the known failure before this section): on ch1 at 100 Mbit/s (cycles 10
+on, from 2,003 us) the BE replicas admitted at 2,079.6 us (1,321 bytes) and 2,132.4 us (1,408
+bytes) are longer than the 90 us left between the two reservation dispatches of the cycle, so
+neither ever fits [T8]: the first heads the queue until HOL_TIMEOUT (1 ms, reset value) and is
+dropped with ``hol_drop`` at 3,079.6 us, the second a HOL_TIMEOUT later. The test read its
+counters at 2,604 us, before either drop, and counted every missing replica as ``q_drop``: the
+model was wrong, not the design (nothing was lost uncounted). The case now sets HOL_TIMEOUT to
+500 us, drains until every head is resolved, and uses ``be_drop 3``.
+
 Cover points
 ------------
 
@@ -262,8 +337,8 @@ Not yet covered
 * Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
   built in the RTL either), the commit landing on a TT dispatch and a rate change.
 * tt_late and tt_flush at the top level.
-* no_buffer; q_drop over reference limits is checked as a count only (tb_tx_pause, tb_tx_rate):
-  the model does not predict pool or limit occupancy, so it cannot say which replica drops.
+* no_buffer; q_drop over reference limits is checked as a count only in tb_tx_pause: the model
+  does not predict pool occupancy there; tb_tx_rate follows the BE queues (``be_drop 3``).
 * Diagnostic frame; interrupts.
 * Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
   tests take about 6 minutes with three in parallel on 8 cores.

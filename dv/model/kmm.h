@@ -119,6 +119,8 @@ typedef struct kmm_txexp {
   struct kmm_txexp *next;
   int cls, vl, ch, sn;
   uint64_t t_min, t_max;
+  uint64_t t_head;                  /* BE: since when it heads its queue (HOL timeout) */
+  int on_wire;                      /* BE: its start of frame is out, so the timer stopped */
   uint64_t id;                      /* host frame sequence number */
   kmm_frame_t f;                    /* as on the wire: destination through FCS */
 } kmm_txexp_t;
@@ -168,8 +170,10 @@ typedef struct {                    /* redundancy state per VL */
 
 typedef struct {
   kmm_cfg_t cfg;
-  uint64_t cc_origin;               /* local time at which communication cycle 0 starts */
+  uint64_t cc_origin;               /* local time at which communication cycle cc_base starts */
   int cc_known;
+  int64_t cc_base;                  /* cycle number at cc_origin: 0, or the first cycle after an
+                                       integration */
   /* transmit */
   int tx_sn[KMM_MAX_VL];
   uint64_t host_id;
@@ -202,6 +206,10 @@ typedef struct {
   uint64_t switch_t, trans_until;
   uint32_t transition;
   kmm_cfg_t *pend_cfg, *old_cfg;
+  /* BE queue rules (off by default): a replica over the reference limit drops for its channel,
+   * counted q_drop [T9]; a head not started within HOL_TIMEOUT drops, counted hol_drop [T8] */
+  int be_queue_rules;
+  uint64_t be_hol_slack;            /* ns after the deadline before the model calls it dropped */
 } kmm_es_t;
 
 /* frame helpers */
@@ -227,6 +235,8 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *f, uin
 void kmm_es_advance(kmm_es_t *es, uint64_t now);    /* stage TT dispatches due by now + lead */
 int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int phy_err);
 void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len);  /* count a sent frame */
+void kmm_es_be_left(kmm_es_t *es, int ch, uint64_t sof);  /* the BE head started at sof */
+void kmm_es_be_hol(kmm_es_t *es, uint64_t now);  /* drop BE heads past HOL_TIMEOUT + slack */
 kmm_txexp_t *kmm_txq_pop(kmm_txq_t *q);
 void kmm_txq_push(kmm_txq_t *q, kmm_txexp_t *e);
 kmm_rxexp_t *kmm_rxq_take(kmm_rxq_t *q, kmm_rxexp_t *prev, kmm_rxexp_t *e);
@@ -282,6 +292,8 @@ typedef struct {
   int vl, cls, sn, len;
   uint32_t echo_delay;
   uint64_t rx_count;
+  uint64_t ic_jump_at;              /* SM: from this global time its INs carry ic + ic_jump */
+  uint32_t ic_jump;
 } kmm_peer_t;
 
 typedef struct {

@@ -218,12 +218,12 @@ void kmm_es_commit_apply(kmm_es_t *es, uint64_t now) {
 uint64_t kmm_cc_dur(const kmm_es_t *es) { return (uint64_t)es->cfg.ic_dur << es->cfg.cc_log2; }
 
 uint64_t kmm_cc_start(const kmm_es_t *es, int64_t n) {
-  return es->cc_origin + (uint64_t)n * kmm_cc_dur(es);
+  return es->cc_origin + (uint64_t)(n - es->cc_base) * kmm_cc_dur(es);
 }
 
 int64_t kmm_cc_index(const kmm_es_t *es, uint64_t t) {
-  if (t < es->cc_origin) return -1;
-  return (int64_t)((t - es->cc_origin) / kmm_cc_dur(es));
+  if (t < es->cc_origin) return es->cc_base - 1;
+  return es->cc_base + (int64_t)((t - es->cc_origin) / kmm_cc_dur(es));
 }
 
 static int ch_mask_all(const kmm_es_t *es) { return (1 << es->cfg.num_ch) - 1; }
@@ -372,15 +372,49 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
       r->n++;
     }
   } else {
+    if (es->be_queue_rules) kmm_es_be_hol(es, t);
     for (int ch = 0; ch < c->num_ch; ch++) {
       if (!(mask >> ch & 1)) continue;
+      // the queue holds every replica not yet sent; over the limit it drops here [T9]
+      const kmm_txexp_t *h = es->be_exp[ch].head;
+      int gone = es->be_queue_rules && h && !h->on_wire && h->t_head + c->hol_timeout <= t &&
+                 c->hol_timeout;  // past its deadline: the block has released it
+      if (es->be_queue_rules && es->be_exp[ch].n - gone >= c->ref_limit[ch][KMM_CLS_BE]) {
+        es->pc[ch][KMM_PC_Q_DROP]++;
+        continue;
+      }
       kmm_txexp_t *x = new_txexp(cls, -1, ch, -1, id, &f);
       x->t_min = t;
       x->t_max = UINT64_MAX;
+      x->t_head = t;
       kmm_txq_push(&es->be_exp[ch], x);
     }
   }
   return KMM_TX_OK;
+}
+
+void kmm_es_be_left(kmm_es_t *es, int ch, uint64_t sof) {
+  kmm_txexp_t *h = es->be_exp[ch].head;
+  if (h && h->t_head < sof) h->t_head = sof;
+}
+
+/* A BE head that has not started HOL_TIMEOUT after it became head is dropped for its channel and
+ * counted [T8]; the slack covers the start of the frame at the pins against the block's timer. */
+void kmm_es_be_hol(kmm_es_t *es, uint64_t now) {
+  if (!es->be_queue_rules || es->cfg.hol_timeout == 0) return;
+  for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+    kmm_txexp_t *h;
+    while ((h = es->be_exp[ch].head) != NULL && !h->on_wire &&
+           h->t_head + es->cfg.hol_timeout + es->be_hol_slack < now) {
+      uint64_t dropped_at = h->t_head + es->cfg.hol_timeout;
+      if (es->verbose)
+        printf("kmm: ch%d BE head of %d bytes dropped at %llu (HOL timeout)\n", ch, h->f.len,
+               (unsigned long long)dropped_at);
+      free(kmm_txq_pop(&es->be_exp[ch]));
+      es->pc[ch][KMM_PC_HOL_DROP]++;
+      if (es->be_exp[ch].head) kmm_es_be_left(es, ch, dropped_at);
+    }
+  }
 }
 
 void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len) {
@@ -394,7 +428,7 @@ void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len) {
 static int window_hit(kmm_es_t *es, int ch, int vl, uint64_t t, int *entry, uint64_t *cyc) {
   if (!es->cc_known) return 0;
   int64_t n = kmm_cc_index(es, t);
-  for (int64_t k = n; k >= n - 1 && k >= 0; k--) {  // a window may run past its cycle's end
+  for (int64_t k = n; k >= n - 1 && k >= es->cc_base; k--) {  // a window may run past its cycle's end
     uint64_t base = kmm_cc_start(es, k);
     const kmm_cfg_t *tc = kmm_es_cfg_for_cc(es, k);  // windows belong to their cycle's bank [S1]
     for (int i = 0; i < tc->acc_n[ch]; i++) {

@@ -161,10 +161,11 @@ void kmm_net_run(kmm_net_t *n, uint64_t now) {
       uint64_t t;
       if (p->kind == KMM_PEER_SM) {
         uint64_t ic = p->next / p->period;
+        t = local_to_global(p, p->next + p->phase);
+        if (p->ic_jump_at && t >= p->ic_jump_at) ic += p->ic_jump;  // a far cycle number [S4]
         kmm_pcf_t c = {.ic = (uint32_t)ic, .membership = p->membership, .prio = p->prio,
                        .domain = n->domain, .type = KMM_PCF_IN, .tc = 0};
         kmm_pcf_build(&f, n->ct_marker, n->pcf_vl_id, p->mac, &c);
-        t = local_to_global(p, p->next + p->phase);
       } else {
         kmm_put_mac(f.b, (uint64_t)n->ct_marker << 16 | (uint16_t)p->vl);
         kmm_put_mac(f.b + 6, p->mac);

@@ -161,6 +161,8 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.check_counters = 1;
   tb.sync_first_ic = -1;
   tb.sync_after = 100;
+  tb.sc.cand_perm = -1;
+  tb.sc.expect_ic = -1;
   // TT start-of-frame limits: the specification's 16 ns (XGMII) and 24 ns (GMII); MII has no
   // stated target, one MII cycle plus one core cycle is used
   tb.tol_tt[KMM_RATE_10G] = 16.0;
@@ -248,13 +250,17 @@ static void run_traffic(void) {
       phyq_push(ch, tb.now_dut, &ev.f, ev.lane4, ev.err ? 14 : -1);
   kmm_es_advance(&tb.es, (uint64_t)tb.now_dut);
   tb_commit_poll();
+  tb_txchk_poll();
+  tb_poll_tick();
 }
 
 /* Synchronized time (integration cycle, position) against the network's global time, which
  * is simulation time: the peer SMs start integration cycle k at k x IC_DUR. */
 static void sync_measure(double sim_ns, double dut_ns, int ic_valid, unsigned ic_num,
                          long long ic_start) {
+  if (tb.sc.on && !ic_valid && tb.sc.prev_ic_valid) tb.sync_first_ic = -1;  // a new integration
   if (!ic_valid || tb.phase < TB_P_RUN) return;
+  if (tb.sc.ic_jump && ic_num >= tb.sc.ic_jump) ic_num -= tb.sc.ic_jump;  // the network's jump
   double sync = (double)ic_num * (double)tb.cfg.ic_dur + (dut_ns - (double)ic_start);
   if (tb.sync_first_ic < 0) {
     tb.sync_first_ic = ic_num;
@@ -279,6 +285,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb.now_sim = sim_ns;
   tb.now_dut = dut_ns;
   if (tb.cfg.role != KMM_ROLE_FREE) sync_measure(sim_ns, dut_ns, ic_valid, (unsigned)ic_num, ic_start);
+  tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
@@ -297,7 +304,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
       tb.phase = TB_P_WAIT_PROG;
       break;
     case TB_P_WAIT_PROG:
-      if (tb.wb_out == 0) {
+      if (tb.wb_out == 0 && sim_ns >= (double)tb.sc.enable_at) {
         tb_enable();
         tb.phase = TB_P_WAIT_EN;
       }
@@ -429,6 +436,7 @@ void km_tb_host_rx_frame(int cls, int ch, int vl, long long ts, int len) {
 /* ---------------------------------------------------------------- PHY models */
 void km_tb_phy_tx_byte(int ch, int rate, int i, int b) {
   if (i < 2048) tb.txbuf[ch][rate][i] = (uint8_t)b;
+  if (i == 5) tb_txchk_sof(ch, rate);
 }
 
 void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int err, int len) {
@@ -472,6 +480,7 @@ void km_tb_phy_rx_sfd(int ch, int rate, double sfd_sim, double sfd_dut) {
   int verdict = kmm_es_rx(&tb.es, ch, rate, &e->f, (uint64_t)llround(sfd_dut), e->err_at >= 0);
   if (verdict == KMM_RX_PAUSE) tb_txchk_pause_rx(ch, rate, &e->f, sfd_dut);
   if (verdict == KMM_RX_PCF) tb_pcf_seen(ch, rate, &e->f, sfd_dut);
+  if (verdict == KMM_RX_PCF) tb_sc_pcf(ch, rate, &e->f, sfd_dut);
 }
 
 void km_tb_phy_rx_end(int ch) { tb.phy_busy[ch] = 0; }
@@ -486,6 +495,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sb_final();
   tb_txchk_final();
   tb_commit_final();
+  tb_sc_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

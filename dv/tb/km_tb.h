@@ -44,14 +44,14 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
 #define TB_MAX_COMMIT 128
 #define TB_MAX_PCF 64
 
-enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC };
+enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_RECHECK, TB_COMMIT_NOCYCLE };
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -60,6 +60,9 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int64_t target;                   /* absolute communication cycle */
   int exp_active;
   uint32_t exp_rate;
+  uint64_t check_rel;               /* recheck, nocycle: status read at t0 + this, 0 default */
+  double arm_check_at;              /* recheck: ARMED read before the jump */
+  int arm_checked;
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -124,6 +127,33 @@ typedef struct {
   int jit_cap[KMM_MAX_VL];
 } tb_txchk_t;
 
+/* Cycles of a synchronization client from the model's integration rule (km_tb_sync.c). */
+typedef struct {
+  int on;                           /* opt sc_cycles 1 */
+  int synced;                       /* the model has integrated and sees INs in schedule */
+  int lost;                         /* an out-of-schedule IN released: cycles uncertain */
+  int64_t cand_perm;                /* earliest IN waiting for release, ns; -1 none */
+  uint32_t cand_ic;
+  int64_t ic_origin, ic_base;       /* local start of integration cycle ic_base */
+  int64_t first_cc;                 /* first communication cycle after the integration [S7] */
+  int64_t first_cc_start;
+  int integrations, probe_checks;
+  int64_t expect_ic;                /* opt expect_ic: cycle number of the first integration */
+  double lost_at;
+  int prev_cc_valid, prev_ic_valid;
+  uint32_t ic_jump;                 /* a peer SM's cycle-number jump, for the sync measure */
+  uint64_t ic_jump_at;
+  uint64_t tt_empty_slack[KMM_MAX_CH];
+  uint64_t enable_at;               /* opt enable_at: sim ns before which CTRL.EN stays 0 */
+} tb_sc_t;
+
+/* Counter reads under load (opt ctr_poll <reads in flight>) [R5]. */
+typedef struct {
+  int on, next_vl, next_k;
+  uint64_t reads;
+  uint32_t last[KMM_MAX_VL][KMM_NUM_VC];
+} tb_poll_t;
+
 typedef struct {
   /* configuration of the build and run */
   char test[64], outdir[256];
@@ -184,6 +214,8 @@ typedef struct {
   FILE *manifest[KMM_MAX_CH][2];
   tb_txchk_t txchk;
   tb_commit_state_t cm;
+  tb_sc_t sc;
+  tb_poll_t poll;
 } tb_t;
 
 extern tb_t tb;
@@ -215,6 +247,15 @@ void tb_txchk_be(int ch, double sof, const kmm_frame_t *f);
 void tb_txchk_rc(int ch, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
 int tb_txchk_tt_shuffle_ok(int ch, int vl, uint64_t dispatch, double d, int rate);
 int tb_txchk_be_may_drop(int ch, const kmm_txexp_t *m);
+void tb_txchk_poll(void);           /* BE reference limit and HOL timeout (opt be_drop 3) */
+void tb_txchk_be_taken(int ch, double sof);
+void tb_txchk_sof(int ch, int rate);  /* destination of a frame starting on the pins */
+void tb_sc_pcf(int ch, int rate, const kmm_frame_t *f, double sfd_dut);
+void tb_sc_tick(int cc_valid, unsigned cc_num, long long cc_start, int ic_valid, unsigned ic_num,
+                long long ic_start);
+void tb_sc_final(void);
+void tb_poll_tick(void);            /* counter reads while traffic runs */
+void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
 
 #ifdef __cplusplus
 }

@@ -196,6 +196,10 @@ int tb_load_case(const char *path) {
       m->bank = atoi(b);
       m->cycle_rel = atoi(c3);
       m->kind = !strcmp(d, "late") ? TB_COMMIT_LATE : !strcmp(d, "crc") ? TB_COMMIT_CRC : TB_COMMIT_OK;
+      if (!strcmp(d, "recheck")) m->kind = TB_COMMIT_RECHECK;  // late on a cycle jump while armed
+      if (!strcmp(d, "nocycle")) m->kind = TB_COMMIT_NOCYCLE;  // no cycle origin yet
+      unsigned long long check_rel = 0;
+      if (sscanf(line, "%*s %*s %*s %*s %*s %llu", &check_rel) == 1) m->check_rel = check_rel;
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
@@ -298,6 +302,12 @@ int tb_load_case(const char *path) {
         p.phase = phase;
         p.ppm = ppm;
         p.period = c->ic_dur;
+        p.ic_jump = (uint32_t)kv_num(line, "jump", 0);  // from jump_at (global ns) on [S4]
+        p.ic_jump_at = kv_num(line, "jump_at", 0);
+        if (p.ic_jump) {
+          tb.sc.ic_jump = p.ic_jump;
+          tb.sc.ic_jump_at = p.ic_jump_at;
+        }
       } else {
         // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
         unsigned vl_id = 0;
@@ -340,6 +350,10 @@ int tb_load_case(const char *path) {
       } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
+      else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;
+      else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;
+      else if (!strcmp(a, "enable_at")) tb.sc.enable_at = v;
+      else if (!strcmp(a, "ctr_poll")) tb.poll.on = (int)v;
       else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);

@@ -96,6 +96,8 @@ static void issue(int idx) {
   const kmm_cfg_t *b = m->bank ? cm->bank[m->bank] : &tb.cfg;
   uint32_t crc = load_shadow(b);
   m->target = kmm_cc_index(&tb.es, tb.t0) + m->cycle_rel;
+  if (tb.sc.on)  // a client's cycles start at its integration: counted from the current cycle
+    m->target = kmm_cc_index(&tb.es, (uint64_t)tb.now_dut) + m->cycle_rel;
   tb_wb_write(KM_COMMIT_CRC, m->kind == TB_COMMIT_CRC ? crc ^ 0x00010000u : crc);
   tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
   tb_wb_write(KM_COMMIT, KM_COMMIT_START);
@@ -108,11 +110,18 @@ static void issue(int idx) {
   } else {
     m->exp_rate = rate_word(tb.es.pend ? tb.es.pend_cfg : &tb.es.cfg);
     m->check_at = tb.now_dut + TB_FAIL_CHECK_NS;
+    if (m->check_rel) m->check_at = (double)(tb.t0 + m->check_rel);
+    if (m->kind == TB_COMMIT_RECHECK)  // armed first, after the image walk; the jump comes later
+      m->arm_check_at = tb.now_dut + TB_FAIL_CHECK_NS;
   }
   m->exp_active = cm->active_bank;
   printf("tb: commit %d of bank %d for cycle %lld (%s) at %.0f ns, CRC 0x%08x\n", idx, m->bank,
          (long long)m->target,
-         m->kind == TB_COMMIT_OK ? "ok" : m->kind == TB_COMMIT_LATE ? "late" : "bad CRC",
+         m->kind == TB_COMMIT_OK        ? "ok"
+         : m->kind == TB_COMMIT_LATE    ? "late"
+         : m->kind == TB_COMMIT_RECHECK ? "late on a cycle jump"
+         : m->kind == TB_COMMIT_NOCYCLE ? "no cycle origin"
+                                        : "bad CRC",
          tb.now_dut, crc);
 }
 
@@ -130,6 +139,10 @@ void tb_commit_poll(void) {
   for (int i = 0; i < cm->ncommit; i++) {
     tb_commit_t *m = &cm->commit[i];
     if (!m->issued && (double)(tb.t0 + m->t_rel) <= tb.now_dut) issue(i);
+    if (m->issued && m->arm_check_at > 0.0 && !m->arm_checked && tb.now_dut >= m->arm_check_at) {
+      m->arm_checked = 1;
+      tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 1);
+    }
     if (m->issued && !m->checked && tb.now_dut >= m->check_at) {
       m->checked = 1;
       tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 0);
@@ -154,6 +167,18 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   uint32_t code = (data & KM_COMMIT_STATUS_CODE_MASK) >> KM_COMMIT_STATUS_CODE_SHIFT;
   int active = (data & KM_COMMIT_STATUS_ACTIVE) != 0;
   int busy = (data & (KM_COMMIT_STATUS_ARMED | KM_COMMIT_STATUS_LOCKED)) != 0;
+  if (t->b == 1) {  // a commit that must arm, read after its image walk
+    printf("tb: commit %d: COMMIT_STATUS 0x%08x before the cycle jump\n", t->a, data);
+    if ((data & KM_COMMIT_STATUS_FAILED) || !(data & KM_COMMIT_STATUS_ARMED) ||
+        !(data & KM_COMMIT_STATUS_LOCKED))
+      tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u), expected ARMED and "
+               "LOCKED",
+               t->a, (long long)m->target, data, code);
+    return;
+  }
+  if (m->kind == TB_COMMIT_RECHECK || m->kind == TB_COMMIT_NOCYCLE)
+    printf("tb: commit %d: COMMIT_STATUS 0x%08x (code %u) at %.0f ns\n", t->a, data, code,
+           tb.now_dut);
   if (m->kind == TB_COMMIT_OK) {
     if (!(data & KM_COMMIT_STATUS_DONE) || (data & KM_COMMIT_STATUS_FAILED) || busy ||
         active != m->exp_active)
@@ -161,7 +186,10 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
                "unlocked, bank %d active",
                t->a, (long long)m->target, data, code, m->exp_active);
   } else {
-    uint32_t want = m->kind == TB_COMMIT_LATE ? KM_COMMIT_LATE : KM_COMMIT_CRC_BAD;
+    uint32_t want = m->kind == TB_COMMIT_LATE      ? KM_COMMIT_LATE
+                    : m->kind == TB_COMMIT_RECHECK ? KM_COMMIT_RECHECK
+                    : m->kind == TB_COMMIT_NOCYCLE ? KM_COMMIT_NO_CYCLE
+                                                   : KM_COMMIT_CRC_BAD;
     if (!(data & KM_COMMIT_STATUS_FAILED) || code != want || busy || active != m->exp_active)
       tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u), expected FAILED code "
                "%u, unlocked, bank %d still active",

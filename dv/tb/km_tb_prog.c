@@ -143,6 +143,10 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     tb_error("WB read error (kind %d, %d, %d)", t->kind, t->a, t->b);
     return;
   }
+  if (t->kind == TB_RD_POLL) {
+    tb_poll_read_done(t, data);
+    return;
+  }
   if (t->kind >= TB_RD_COMMIT) {
     tb_commit_read_done(t, data);
     return;
@@ -177,7 +181,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     if (k == KMM_PC_TT_EMPTY) {
       // the block may dispatch empty slots between its enable and the first traffic cycle
       uint64_t cycles = (uint64_t)((tb.t0 - tb.enable_dut) / (double)kmm_cc_dur(&tb.es)) + 2;
-      uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch];
+      uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch] + tb.sc.tt_empty_slack[ch];
       if (data < want || data > want + slack)
         tb_error("port %d counter tt_empty = %u, model %llu (+%llu before traffic)", ch, data,
                  (unsigned long long)want, (unsigned long long)slack);

@@ -7,6 +7,7 @@
 #include "km_tb.h"
 
 #define TB_RC_EARLY_NS 20.0  /* stamp mapping error allowed on the RC earliest start */
+#define TB_HOL_START_NS 2000.0  /* scheduler decision to start of frame at the pins, slowest rate */
 
 static int same_frame(const kmm_frame_t *a, const kmm_frame_t *b) {
   return a->len == b->len && memcmp(a->b, b->b, (size_t)a->len) == 0;
@@ -118,6 +119,10 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     describe("unexpected BE frame", ch, f, sof);
     return;
   }
+  if (es->be_queue_rules && c->hol_timeout &&
+      sof > (double)(e->t_head + c->hol_timeout) + TB_HOL_START_NS)
+    describe("BE frame started after its HOL deadline", ch, f, sof);
+  tb_txchk_be_taken(ch, sof);
   tb.tx_seen[ch][KMM_CLS_BE]++;
   kmm_es_tx_done(es, ch, KMM_CLS_BE, -1, f->len);
   free(e);

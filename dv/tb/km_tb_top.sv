@@ -329,6 +329,14 @@ module km_tb_top;
   ))
   else $error("local time did not increase");
 
+  // statistics read latency under load (+tbus_mon)
+  km_tb_tbus_mon u_tbus_mon (
+      .clk  (clk_core),
+      .rst_n(rst_n),
+      .req  (u_dut.host_all_tbus),
+      .rsp  (u_dut.sta_host_tbus)
+  );
+
   // ---------------------------------------------------------------- test control
   string test_name, case_path, outdir, meas_name;
   int seed, meas_rate, max_cycles;

@@ -129,7 +129,7 @@ int tb_txchk_tt_shuffle_ok(int ch, int vl, uint64_t dispatch, double d, int rate
 }
 
 int tb_txchk_be_may_drop(int ch, const kmm_txexp_t *m) {
-  if (!chk->be_drop || m->f.len < chk->be_drop_len) return 0;
+  if (!chk->be_drop || chk->be_drop == 3 || m->f.len < chk->be_drop_len) return 0;
   if (chk->be_dropped[ch]++ < 20)
     printf("tb: ch%d: BE replica of %d bytes admitted at %llu ns not sent\n", ch, m->f.len,
            (unsigned long long)m->t_min);
@@ -149,7 +149,7 @@ void tb_txchk_pause_rx(int ch, int rate, const kmm_frame_t *f, double sfd_dut) {
 }
 
 void tb_txchk_be_dropped(void) {
-  if (!chk->be_drop) return;
+  if (!chk->be_drop || chk->be_drop == 3) return;  // 3: the model counted its own drops
   kmm_es_t *es = &tb.es;
   for (int ch = 0; ch < es->cfg.num_ch; ch++) {
     kmm_txq_t keep = {NULL, NULL, 0};
@@ -163,6 +163,33 @@ void tb_txchk_be_dropped(void) {
     printf("tb: ch%d: %llu BE replicas not sent, expected in %s\n", ch,
            (unsigned long long)chk->be_dropped[ch], chk->be_drop == 2 ? "hol_drop" : "q_drop");
   }
+}
+
+/* opt be_drop 3: the model follows the BE queue of each channel, with the reference limit at the
+ * push and the HOL timeout at the head, instead of letting missing replicas go free. */
+#define TB_HOL_SLACK_NS 2000u  /* the block's head timer starts at its decision, before the pins */
+
+void tb_txchk_poll(void) {
+  kmm_es_t *es = &tb.es;
+  es->be_queue_rules = chk->be_drop == 3;
+  if (!es->be_queue_rules) return;
+  es->be_hol_slack = TB_HOL_SLACK_NS;
+  kmm_es_be_hol(es, (uint64_t)tb.now_dut);
+}
+
+/* the BE frame at the pins was its queue's head: the next head's timer runs from its start */
+void tb_txchk_be_taken(int ch, double sof) {
+  if (tb.es.be_queue_rules) kmm_es_be_left(&tb.es, ch, (uint64_t)sof);
+}
+
+/* a BE frame starting on the pins is its queue's head; its timer has stopped */
+void tb_txchk_sof(int ch, int rate) {
+  kmm_es_t *es = &tb.es;
+  if (!es->be_queue_rules || !es->be_exp[ch].head) return;
+  uint64_t dest = 0;
+  for (int i = 0; i < 6; i++) dest = dest << 8 | tb.txbuf[ch][rate][i];
+  if ((uint32_t)(dest >> 16) != es->cfg.ct_marker && dest != 0x0180C2000001ull)
+    es->be_exp[ch].head->on_wire = 1;
 }
 
 /* Host sending at BAG builds no backlog [T3]: the least delay after eligibility does not grow

@@ -197,7 +197,9 @@ def rate_tables(c, bank):
 
 def gen_tx_rate():
     """ch1 changes rate at commits (1G, 100M, 10G, 1G, 100M) while it drains long BE frames;
-    each switch cycle dispatches TT at offset 0 at the new rate [T7]."""
+    each switch cycle dispatches TT at offset 0 at the new rate [T7]. At 100 Mbit/s a BE frame
+    over about 1,100 bytes never fits the 100 us between reservation dispatches: it waits at the
+    head for HOL_TIMEOUT and drops, counted hol_drop [T8]; the model follows the BE queues."""
     c = TxCase("tx_rate", "Port-rate changes at commits while the port drains")
     common_regs(c, ["10G", "1G"], ic_dur=RATE_CC)
     c.peer("es", 3, PEER)
@@ -205,6 +207,11 @@ def gen_tx_rate():
     for ch in range(2):
         c.reg(f"ref_limit_be{ch}", 2)  # 100 Mbit/s cannot keep up: its replicas drop, counted
     c.reg("commit_lead", 150000)  # covers a maximum frame at 100 Mbit/s (123 us)
+    # HOL_TIMEOUT above the longest legitimate wait (a 100 Mbit/s period, about 415 us); the
+    # drain outlasts a queue of blocked heads (the reference limit, 2), so each is dropped and
+    # counted before the readback; set before the table sets, which copy the registers
+    c.reg("hol_timeout", 500000)
+    c.opt("drain", 1200000)
     c.reg("transition", 10000)
     c.lines.append("# bank 0: the initial tables")
     rate_tables(c, 0)
@@ -218,7 +225,7 @@ def gen_tx_rate():
     end = cycles * RATE_CC
     c.opt("bp_tx", 10)
     c.opt("rc_jitter", 500000)
-    c.opt("be_drop", 1)
+    c.opt("be_drop", 3)
     c.opt("max_cycles", (end + 3000000) // 2)
     c.load("tt", 1, 100, RATE_CC, 1000, end)
     c.load("tt", 2, 100, RATE_CC, 3000, end)
