@@ -155,7 +155,7 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - One counter RAM gets 18–21 events per 16.8 slots at line rate; host reads starve.
      - Port counters in flops, VL counters in RAM, guaranteed host slot.
-     - tb_stats_load (two channels, the bench's most; three not run)
+     - tb_stats_load (bench, two channels), tb_stats_load_flight (three channels)
    * - R6
      - M
      - "Time since last ≥ BAG − tol" passes a babbler at 1.96× its rate; one window accepts

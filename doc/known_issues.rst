@@ -30,9 +30,8 @@ Not covered by a project test
 * SM startup through CS/CA and clique detection: unit bench only, no top-level test.
 * Held-frame launch after loss of synchronization [T1] and held TT frames beside PCF slots [T4]:
   unit bench only.
-* A COMMIT_CYCLE write while armed [S4] (the re-check on a cycle jump is tested), the commit
-  image check for more than 8 open windows [R8], and host counter reads under full event load on
-  three channels [R5] (two are tested): no project test.
+* A COMMIT_CYCLE write while armed [S4] (the re-check on a cycle jump is tested) and the
+  commit image check for more than 8 open windows [R8]: no project test.
 * Diagnostic frame and interrupts: no top-level test.
 
 Weaknesses

@@ -269,46 +269,47 @@ Environment additions:
   11, unlocked, bank unchanged at the named time) and ``nocycle`` (FAILED code 12).
 * ``opt ctr_poll <n>`` (``km_tb_stats.c``): n per-VL counter reads always in flight during the
   run, round robin over every counter of every valid VL; each value must not fall below the
-  previous read of that counter nor exceed the model's count. ``+tbus_mon`` (``km_tb_tbus_mon.sv``)
-  times every VL counter request on the table bus to the statistics unit's answer against the
-  unit's bound of 8 core cycles, MEASURED as the worst case.
-* ``opt be_drop 3``: the model follows each channel's BE queue: a push while the queue holds
-  the reference limit drops (``q_drop``); a head that has not started HOL_TIMEOUT after it became
-  head drops (``hol_drop``), the next head's time running from there; no missing replica goes
-  free. Used by tb_tx_rate.
+  previous read of that counter nor exceed the model's count. ``+tbus_mon``
+  (``km_tb_tbus_mon.sv``) times every VL counter request on the table bus to the statistics
+  unit's answer against the unit's bound of 8 core cycles, MEASURED as the worst case.
+* ``opt be_drop 3`` (``kmm_es.c``, ``km_tb_txchk.c``): the model follows each channel's BE
+  queue: a push while the queue holds the reference limit drops (``q_drop``); a head that has not
+  started HOL_TIMEOUT after it became head drops (``hol_drop``), the next head's time running
+  from there; no missing replica goes free. Used by tb_tx_rate.
 
-=====================  ==========  ==========================================  ==========
-test                   config      what                                        review
-=====================  ==========  ==========================================  ==========
-tb_commit_cycle_load   bench 10G   SC, one peer SM, CC_LOG2 0: a commit armed   S4
-                                   for a cycle 20 ahead; at 200 us the SM's
-                                   cycle numbers jump by 1,000,000, the client
-                                   loses sync and integrates on the far number:
-                                   the commit ends with code 11, unlocked;
-                                   a commit in the new numbering then switches
-                                   the dispatch table on its named cycle
-tb_sync_cc_start       bench 10G   SC, CC_LOG2 3, enabled so that it           S7
-                                   integrates on integration cycle 13:
-                                   cc_valid at cycle 16's start with the
-                                   model's cycle 2; a commit between
-                                   integration and that boundary fails with
-                                   code 12; TT frames queued before it leave
-                                   from cycle 3 at their dispatch times;
-                                   window frames before the boundary drop
-                                   (tt_drop), later ones are taken; a commit
-                                   lands on cycle 5 with new offsets and
-                                   windows
-tb_stats_load          bench 10G   both channels, both ways, 64-byte frames    R5
-                                   every 70 ns per channel: eight peer RC VLs
-                                   in (rx_ok, redundant), four RC VLs and BE
-                                   out (tx); two per-VL counter reads in
-                                   flight throughout; every counter equals
-                                   the model at the end, the overflow flag
+=====================  ==========  ==============================================  ======
+test                   config      what                                            review
+=====================  ==========  ==============================================  ======
+tb_commit_cycle_load   bench 10G   SC, one peer SM, CC_LOG2 0: a commit armed for  S4
+                                   a cycle 20 ahead; at 200 us the SM's cycle
+                                   numbers jump by 1,000,000, the client loses
+                                   sync and integrates on the far number: the
+                                   commit ends with code 11, unlocked; a commit
+                                   in the new numbering then switches the
+                                   dispatch table on its named cycle
+tb_sync_cc_start       bench 10G   SC, CC_LOG2 3, enabled so that it integrates    S7
+                                   on integration cycle 13: cc_valid at cycle
+                                   16's start with the model's cycle 2; a commit
+                                   between integration and that boundary fails
+                                   with code 12; TT frames queued before it leave
+                                   from cycle 3 at their dispatch times; window
+                                   frames before the boundary drop (tt_drop),
+                                   later ones are taken; a commit lands on cycle
+                                   5 with new offsets and windows
+tb_stats_load          bench 10G   both channels, both ways, 64-byte frames every  R5
+                                   70 ns per channel for 100 us: eight RC VLs in
+                                   (rx_ok, redundant, copies 300 ns apart), eight
+                                   RC VLs and BE out (tx); two per-VL counter
+                                   reads in flight throughout; every counter
+                                   equals the model at the end, the overflow flag
                                    stays clear
-=====================  ==========  ==========================================  ==========
+tb_stats_load_flight   flight 10G  the same on three channels; transmit RC at a    R5
+                                   BAG of 8.9 us (above the 4.1 us sweep) with BE
+                                   filling the line
+=====================  ==========  ==============================================  ======
 
-The bench has two channels, so tb_stats_load loads two, not the three of the review's case; the
-flight configuration (three channels) is not run with this load.
+Results on this branch: all four pass; the worst VL counter answer is 8 core cycles (the
+bound) in both configurations, over about 4,200 reads.
 
 tb_tx_rate, seed 46 (the known failure before this section): on ch1 at 100 Mbit/s (cycles 10
 on, from 2,003 us) the BE replicas admitted at 2,079.6 us (1,321 bytes) and 2,132.4 us (1,408

@@ -428,7 +428,8 @@ void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len) {
 static int window_hit(kmm_es_t *es, int ch, int vl, uint64_t t, int *entry, uint64_t *cyc) {
   if (!es->cc_known) return 0;
   int64_t n = kmm_cc_index(es, t);
-  for (int64_t k = n; k >= n - 1 && k >= es->cc_base; k--) {  // a window may run past its cycle's end
+  // a window may run past its cycle's end; none before the first cycle
+  for (int64_t k = n; k >= n - 1 && k >= es->cc_base; k--) {
     uint64_t base = kmm_cc_start(es, k);
     const kmm_cfg_t *tc = kmm_es_cfg_for_cc(es, k);  // windows belong to their cycle's bank [S1]
     for (int i = 0; i < tc->acc_n[ch]; i++) {

@@ -142,7 +142,6 @@ typedef struct {
   double lost_at;
   int prev_cc_valid, prev_ic_valid;
   uint32_t ic_jump;                 /* a peer SM's cycle-number jump, for the sync measure */
-  uint64_t ic_jump_at;
   uint64_t tt_empty_slack[KMM_MAX_CH];
   uint64_t enable_at;               /* opt enable_at: sim ns before which CTRL.EN stays 0 */
 } tb_sc_t;

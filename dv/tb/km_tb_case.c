@@ -304,10 +304,7 @@ int tb_load_case(const char *path) {
         p.period = c->ic_dur;
         p.ic_jump = (uint32_t)kv_num(line, "jump", 0);  // from jump_at (global ns) on [S4]
         p.ic_jump_at = kv_num(line, "jump_at", 0);
-        if (p.ic_jump) {
-          tb.sc.ic_jump = p.ic_jump;
-          tb.sc.ic_jump_at = p.ic_jump_at;
-        }
+        if (p.ic_jump) tb.sc.ic_jump = p.ic_jump;
       } else {
         // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
         unsigned vl_id = 0;

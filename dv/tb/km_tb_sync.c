@@ -2,7 +2,6 @@
  * INs it sees (integration, first communication-cycle boundary [S7], loss on a far cycle number
  * [S4]), and the check of the block's cycle counters against them. */
 #include <stdlib.h>
-#include <string.h>
 
 #include "km_tb.h"
 

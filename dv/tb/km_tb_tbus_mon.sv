@@ -54,7 +54,7 @@ module km_tb_tbus_mon
   final begin
     if (on) begin
       $display(
-          "MEASURED run_%s vl_counter_read_latency_max = %0d core cycles (target %0d) over %0d reads",
+          "MEASURED run_%s vl_counter_read_latency_max = %0d core cycles (target %0d), %0d reads",
           test_name, worst, VL_ACK_MAX, reads);
       if (reads == 0) $error("tbus_mon: no VL counter read seen");
     end

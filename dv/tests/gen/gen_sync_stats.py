@@ -80,7 +80,8 @@ def gen_sync_cc_start():
     TT dispatch starts with the cycle after it, at the scheduled times, and a commit lands on
     its named cycle [S7]."""
     rng = random.Random(52)
-    c = new_case("sync_cc_start", "Integration off a communication-cycle boundary (IC 13, CC_LOG2 3)")
+    c = new_case("sync_cc_start",
+                 "Integration off a communication-cycle boundary (IC 13, CC_LOG2 3)")
     sc_regs(c, 3)
     cc = IC_DUR << 3
     c.lines.append(f"peer sm 3 {SM_MAC} 00000001 5 1000")
