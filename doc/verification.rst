@@ -3,7 +3,7 @@ Verification plan
 
 One transaction-level reference model in C (``dv/model``) and one top-level testbench
 (``dv/tb``), both written from the specification. Unit benches exist only for km_buf_mgr,
-km_tt_sched and km_sync_engine (their own pages). Every test is a make fragment that runs
+km_tt_sched and km_sync_engine (their own pages), and km_ing_check (below). Every test is a make fragment that runs
 through ``dv/scripts/vtest.sh`` from random initial state with assertions on.
 
 Environment
@@ -377,3 +377,83 @@ Model limits
 * The compression master ORs memberships inside a fixed window and sends at its end; it does
   not compute its own permanence.
 * Without the time-base probe the testbench assumes free-running cycles from local time 0.
+
+Receive policing and window-register tests
+------------------------------------------
+
+Policing keeps a base time B per VL and channel without the BAG: a rule set passes if
+t + JITTER_TOL >= B + BAG; on acceptance B = max(t, B + BAG) with the BAG of the set that passed
+(the active one first); fresh state sets B = t; a rejected frame leaves B alone. During TRANSITION
+the old bank's entry of the same VL is a second rule set. A B more than 2^38 ns old is expired by a
+background sweep and compares as past. The model (``rc_police`` in ``kmm_es.c``) keeps 64-bit
+times, so it needs no expiry; the model self-test has the BAG change in both directions.
+
+Unit bench ``dv/unit/ing_check`` (``unit_ing_check``; ``unit_ing_check_flight`` with 1,024 VLs)
+drives km_ing_check's verdict port and ``now_i`` and checks every verdict against its own model
+of the rules above, SN integrity (SN 0, PSN+1 .. PSN+1+MCFL in the 1..255 cycle), MFS (len + 4),
+the window flag and fresh state by tag, in order, within 16 cycles. Time starts 250 s before the 40-bit wrap; long silences are jumps of
+``now_i`` below 2^38 ns with 4,000 cycles (20 per VL in flight) between them, more than one
+pass of the sweep (one VL per 16 cycles).
+
+Top-level cases from ``dv/tests/gen/gen_police.py``, make fragment ``dv/tb/police.mk``. Options:
+``opt rx_no_drop 1`` fails the test if any VL drop counter (tt_drop, bag_violation, integrity,
+mfs_drop) counts, in the block or the model; ``commit ... win<ch>:<entry>`` expects the commit
+refused with code 8 at that channel and entry.
+
+=================  ==========  ===============================================  ==============
+test               config      what                                             review
+=================  ==========  ===============================================  ==============
+unit_ing_check     bench,      idle: RC VLs silent 600 s across the wrap        [idle VL
+                   flight      (steps of 200 s), the first frame after it       expiry],
+                               passes policing, an SN jump after it is still    [BAG kept
+                               an SN error (expired is not fresh), the JIT      after a
+                               edge to the ns; 2,048 times (flight 200) a       commit], S1,
+                               frame 474 s after its B at a random phase of     R2, R6, R11
+                               the sweep after a jump, then frames inside the
+                               BAG (a stale expiry write would pass them);
+                               BAG 128 ms → 1 ms (JIT
+                               0.5 ms) at a commit, last old frame 1 ms before
+                               the boundary, 130 frames every 1 ms all pass,
+                               then 1 ms → 128 ms (old set passes in
+                               TRANSITION only); VL only in the old set, MFS
+                               of one set, tag change, SN 0; 6,000 random
+                               frames over 6 VLs on two tags with commits,
+                               TRANSITION, losses, restarts, MAC errors, BE;
+                               a reset under traffic
+tb_rx_bag_commit   bench 10G   RC VL 5 BAG 128 us → 1 us (JIT 0.5 us) at a      [BAG kept
+                               commit: frames 1 us before the boundary, then    after a
+                               every 1 us for 130 us on both channels; VL 6     commit], S1
+                               1 us → 64 us, sender at 1 us through 5 us of
+                               TRANSITION then at 64 us; no drop allowed
+tb_rx_win8         bench 10G   12 back-to-back 64-byte TT frames in ±135 ns     R8
+                               windows (6 registers by the commit rule) and
+                               8 windows open together, their 8 back-to-back
+                               frames in reverse order so the first needs the
+                               8th register; both channels, deliver-all; a
+                               commit to such tables accepted; a 9th window
+                               on ch1 refused (code 8, ch 1, entry 20), also
+                               when it opens at the first window's close +
+                               128 ns; one ns later it is accepted
+=================  ==========  ===============================================  ==============
+
+Results at this writing, with the base-time km_ing_check (base time, expiry sweep, its bound
+checker): unit_ing_check, unit_ing_check_flight, tb_rx_bag_commit and tb_rx_win8 pass. On the
+design before it, the unit benches do not build (no ``now_i``) and tb_rx_bag_commit fails: VL 5
+counts bag_violation 252 (126 frames on each channel, 1 to 126 us after the boundary) and 8
+integrity errors after them; VL 6 counts bag_violation 8 and integrity 6 (the active BAG of
+64 us went into the stored TAT while the old set passed). tb_rx_win8 passed there too.
+
+Sensitivity, private runs: stand-ins for km_ing_check that keep TAT with the BAG, have no
+expiry, or write a stale expired flag fail the BAG-change case, the idle case and the
+after-jump frames. On km_ing_check itself, no expiry mark, a mark never cleared, and a mark
+written over a frame's write (also without the unit's checker, which catches it too) each fail
+unit_ing_check. NUM_WIN = 7 fails tb_rx_win8 at run time (the first frame of the 8-window group
+dropped every cycle) and at every commit check. Run time: unit_ing_check 10 s,
+unit_ing_check_flight 6 s (about 30 s to build each), tb_rx_bag_commit and tb_rx_win8 22 s each
+(top-level build shared).
+
+Not covered: expiry of the redundancy deadlines at the top level (the unit bench covers policing
+only); a stored time left more than 2^39 ns without a sweep (the sweep is given time by design);
+TT windows and SN rule sets of two banks in the same frame at the top level (the model applies
+the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
+bench, as its effect on VL receive state is not specified.

@@ -200,6 +200,8 @@ int tb_load_case(const char *path) {
       if (!strcmp(d, "nocycle")) m->kind = TB_COMMIT_NOCYCLE;  // no cycle origin yet
       unsigned long long check_rel = 0;
       if (sscanf(line, "%*s %*s %*s %*s %*s %llu", &check_rel) == 1) m->check_rel = check_rel;
+      // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
+      if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
@@ -333,6 +335,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "run")) tb.run_ns = v;
       else if (!strcmp(a, "reset_at")) tb.reset_at = v;
       else if (!strcmp(a, "rc_jitter")) tb.rc_jitter = v;
+      else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
       else if (!strcmp(a, "max_cycles")) tb.max_cycles = (int)v;
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;
