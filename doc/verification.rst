@@ -334,6 +334,69 @@ no guard for PCF slots, a due PCF head goes ahead of lower frames, it waits only
 that started before its dispatch, and the wait is in its transparent clock (collected from the
 MAC stream, checked at the line start).
 
+Held frames in the sync roles
+-----------------------------
+
+Cases from ``dv/tests/gen/gen_held_order.py``, make fragment ``dv/tb/held_order.mk``, checks in
+``dv/tb/km_tb_order.c``. Model and testbench additions:
+
+* ``opt sync_tt``: TT expectations in the SC and SM roles. Once the host time base is set
+  (``opt host_sync``) the dispatch times follow the block's cycle origin from the time-base
+  probe, as in the free-running role; host times count from a communication-cycle start, and a
+  new origin after a loss of sync moves both.
+* ``opt sync_gap a``, ``opt sync_resume b``: the peer SMs send no IN for cycles a .. b − 1
+  (counted from the first host cycle). STABLE rides over one cycle below SYNC_THRESHOLD, so
+  clique detection restarts the block at the end of cycle a + 1; the model stages no dispatch
+  whose staging time (dispatch − LEAD) is at or after that point. The block integrates on the
+  IN of cycle b and the walk starts with cycle b + 1. Frames left in the rings leave at the
+  first dispatches after that, in ring order.
+* ``opt order_check n``: per channel, held frames (TT and PCF IN) start in dispatch-time order,
+  TT first on equal times; at least n neighbour pairs of each relation (TT after, before, on
+  the slot) and one TT behind a PCF that a lower frame pushed back. TT start-of-frame error
+  MEASURED per interface.
+
+===================  ==========  ===============================================  ==============
+test                 config      stimulus and checks                              covers
+===================  ==========  ===============================================  ==============
+tb_sync_loss_launch  bench 10G   SC, two peer SMs; TT entries at 20/60, 1,000/    T1
+                     + 1G        1,100, 5,000 and 13,000 ns (ch0/ch1), RC and
+                                 BE. No IN for cycles 14-19: sync goes at the
+                                 end of cycle 15, when the frames of the first
+                                 two entries of cycle 16 are on their way to the
+                                 PHY (pushed 27 and 44 ns before the cycle end)
+                                 or staged;
+                                 each leaves once at its dispatch time, later
+                                 entries are not sent, BE goes on. From cycle 21
+                                 TT again; ch1 to 10G at cycle 26 and back to
+                                 1G at cycle 32 by commits: the first frames at
+                                 each new rate on time
+tb_pcf_tt_order      bench 10G   SM, one peer SM per channel; cc = 4 ICs with a   T4
+                     + 1G        PCF slot at 1,000 ns of each; RESERVE TT
+                                 entries 100 ns (10G) or 800 ns (1G) after the
+                                 slot, before it, on it, and before and after
+                                 with room for a short lower frame; RC of two
+                                 levels, BE of random lengths. Held frames in
+                                 dispatch order (TT first on ties), TT within
+                                 16/24 ns, each PCF at the later of slot and
+                                 line-free time with the wait in tc
+                                 (``pcf_check``), in schedule at the peers
+===================  ==========  ===============================================  ==============
+
+Results on the design of this writing (seeds 61, 62), before the scheduler's change of the PCF
+rule:
+
+* tb_sync_loss_launch passes: 2 frames per channel staged across the loss leave at their
+  dispatch times, none of the later entries is sent, 16 BE frames per channel go out while the
+  block is out of sync; after resynchronization 72 TT frames per channel, 24 of them on ch1 at
+  10G, all within 4.9 ns (XGMII) and 4.8 ns (GMII) of dispatch. 32 s.
+* tb_pcf_tt_order fails. A PCF behind a TT frame on its slot (equal times: 68-74 ns at 10G,
+  703-708 ns at 1G) or behind a lower frame leaves with a transparent clock of TX_DELAY only
+  (no wait), 42 INs out of schedule at the peers (up to 3.8 us). Twice on ch1 a lower frame
+  pushed the PCF at 1,000 ns back (306 and 369 ns) and the RESERVE TT frame at 1,800 ns left
+  210 and 273 ns late (``tt_late`` 2, model 0). TT order was kept (36 after, 48 before, 24 on
+  the slot, 3 behind a pushed-back PCF); TT otherwise within 4.7 ns (XGMII). It also shows the
+  IN of the integration cycle sent after its slot had passed (as the SM tests above). 55 s.
+
 Cover points
 ------------
 

@@ -204,6 +204,9 @@ typedef struct {
   uint32_t transition;
   kmm_cfg_t *pend_cfg, *old_cfg;
   int rebound;                      /* the pending commit's moved TT VLs are rebound */
+  /* loss of sync: dispatches staged at or after tt_stop_at and before tt_resume_at are
+   * skipped (TT staging only in SYNC/STABLE); 0 none */
+  uint64_t tt_stop_at, tt_resume_at;
 } kmm_es_t;
 
 /* frame helpers */
@@ -291,6 +294,7 @@ typedef struct {
   int64_t cm_perm_x16[KMM_NET_MAX_PEER];
   uint64_t cm_src[KMM_NET_MAX_PEER];
   uint64_t cm_sent;
+  int64_t quiet_from, quiet_to;     /* SM: no IN for integration cycles in [from, to) */
 } kmm_peer_t;
 
 typedef struct {

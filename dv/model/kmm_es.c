@@ -332,8 +332,9 @@ uint64_t kmm_cc_start(const kmm_es_t *es, int64_t n) {
 }
 
 int64_t kmm_cc_index(const kmm_es_t *es, uint64_t t) {
-  if (t < es->cc_origin) return -1;
-  return (int64_t)((t - es->cc_origin) / kmm_cc_dur(es));
+  int64_t since = (int64_t)(t - es->cc_origin);  // an origin before local time 0 wraps
+  if (since < 0) return -1;
+  return since / (int64_t)kmm_cc_dur(es);
 }
 
 /* ---------------------------------------------------------------- transmit */
@@ -376,6 +377,11 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
         if (es->pend && n >= es->pend_cc && !es->rebound) {
           rebind_moved(es, &es->cfg, es->pend_cfg, kmm_cc_start(es, es->pend_cc));
           es->rebound = 1;
+        }
+        if (es->tt_stop_at && d - c->lead >= es->tt_stop_at &&
+            (!es->tt_resume_at || d < es->tt_resume_at)) {
+          es->stage_done_until[ch] = d;  // out of sync: skipped, the ring keeps its frames
+          continue;
         }
         int vl = tc->disp[ch][i].vl;
         kmm_ring_t *r = &es->ring[ch][vl];

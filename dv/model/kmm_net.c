@@ -245,7 +245,10 @@ void kmm_net_run(kmm_net_t *n, uint64_t now) {
         kmm_fcs_append(&f);
         t = local_to_global(p, p->next + p->phase);
       }
-      for (int ch = 0; ch < n->num_ch; ch++)
+      int quiet = p->kind == KMM_PEER_SM && p->quiet_to > p->quiet_from &&
+                  (int64_t)(p->next / p->period) >= p->quiet_from &&
+                  (int64_t)(p->next / p->period) < p->quiet_to;  // a stopped SM
+      for (int ch = 0; ch < n->num_ch && !quiet; ch++)
         if (p->ch_mask >> ch & 1) kmm_net_peer_send(n, k, ch, &f, t, 0);
       p->next += p->period;
     }

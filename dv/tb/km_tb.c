@@ -292,6 +292,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
     printf("tb: host stimulus from cycle %d at %llu ns (local)\n", ic_num + 1,
            (unsigned long long)tb.t0);
   }
+  tb_order_tick(cc_valid, cc_num, cc_start);
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
@@ -501,6 +502,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_txchk_final();
   tb_commit_final();
   tb_pcfchk_final();
+  tb_order_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

@@ -220,6 +220,11 @@ int tb_pcfchk_opt(const char *name, uint64_t v);  /* 1: a PCF-check option */
 void tb_pcfchk_tick(int ic_valid, uint32_t ic_num, double ic_start);
 void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err);
 void tb_pcfchk_final(void);
+int tb_order_opt(const char *name, uint64_t v);  /* 1: a held-order or sync-TT option */
+void tb_order_tick(int cc_valid, int cc_num, long long cc_start);
+void tb_order_held(int ch, int kind, double dispatch, double sof, int rate);
+void tb_order_be(int ch, double sof);
+void tb_order_final(void);
 
 #ifdef __cplusplus
 }

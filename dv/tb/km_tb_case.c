@@ -351,6 +351,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
       else if (tb_pcfchk_opt(a, v)) {
+      } else if (tb_order_opt(a, v)) {
       } else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);

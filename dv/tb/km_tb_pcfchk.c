@@ -82,6 +82,7 @@ void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     return;
   }
   double tol = tb.tol_tt[rate];
+  tb_order_held(ch, KMM_CLS_PCF, slot, sof, rate);
   if (seen > slot) {
     // an origin set after the slot (integration at the permanence point): no IN can leave at
     // its dispatch time, so none should be sent for that cycle

@@ -85,6 +85,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
       }
       double d = sof - (double)e->t_min;
       if (tb.nmeas < TB_MAX_MEAS) tb.meas[tb.nmeas++] = d;
+      tb_order_held(ch, KMM_CLS_TT, (double)e->t_min, sof, rate);
       if (!tb_txchk_tt_shuffle_ok(ch, idx, e->t_min, d, rate) && fabs(d) > tb.tol_tt[rate]) {
         char what[96];
         snprintf(what, sizeof(what), "TT start of frame %.1f ns from its dispatch time %llu", d,
@@ -113,6 +114,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     return;
   }
   tb_txchk_be(ch, sof, f);
+  tb_order_be(ch, sof);
   kmm_txexp_t *e = take(&es->be_exp[ch], f, ch, "BE frame missing");
   if (!e) {
     describe("unexpected BE frame", ch, f, sof);
