@@ -391,20 +391,29 @@ tb_pcf_tt_order      bench 10G   SM, one peer SM per channel; cc = 4 ICs with a 
                                  (``pcf_check``), in schedule at the peers
 ===================  ==========  ===============================================  ==============
 
-Results on the design of this writing (seeds 61, 62), before the scheduler's change of the PCF
-rule:
+Results (seeds 61, 62):
 
-* tb_sync_loss_launch passes: 2 frames per channel staged across the loss leave at their
-  dispatch times, none of the later entries is sent, 16 BE frames per channel go out while the
-  block is out of sync; after resynchronization 72 TT frames per channel, 24 of them on ch1 at
-  10G, all within 4.9 ns (XGMII) and 4.8 ns (GMII) of dispatch. 32 s.
-* tb_pcf_tt_order fails. A PCF behind a TT frame on its slot (equal times: 68-74 ns at 10G,
-  703-708 ns at 1G) or behind a lower frame leaves with a transparent clock of TX_DELAY only
-  (no wait), 42 INs out of schedule at the peers (up to 3.8 us). Twice on ch1 a lower frame
-  pushed the PCF at 1,000 ns back (306 and 369 ns) and the RESERVE TT frame at 1,800 ns left
-  210 and 273 ns late (``tt_late`` 2, model 0). TT order was kept (36 after, 48 before, 24 on
-  the slot, 3 behind a pushed-back PCF); TT otherwise within 4.7 ns (XGMII). It also shows the
-  IN of the integration cycle sent after its slot had passed (as the SM tests above). 55 s.
+* tb_sync_loss_launch passes, before and after the scheduler's change of the PCF rule: 2 frames
+  per channel staged across the loss leave at their dispatch times, none of the later entries
+  is sent, 16 BE frames per channel go out while the block is out of sync; after
+  resynchronization 72 TT frames per channel, 24 of them on ch1 at 10G, all within 4.9 ns
+  (XGMII) and 4.8 ns (GMII) of dispatch. 32 s. On a copy of the scheduler that pushes a
+  launch-queue entry only while ``sync_ok`` is high (the fault of T1) it fails: the offset-1,000
+  frames, pushed after the loss, are never launched, both ports stay idle (no BE frame out of
+  sync or after it, no TT after resynchronization), watchdog.
+* tb_pcf_tt_order, before the change: a PCF behind a TT frame on its slot (68-74 ns at 10G,
+  703-708 ns at 1G) or behind a lower frame left with a transparent clock of TX_DELAY only,
+  42 INs out of schedule at the peers; twice on ch1 a RESERVE TT frame left late (210 and
+  273 ns) behind a PCF that a lower frame had pushed back.
+* tb_pcf_tt_order, after the change, fails once: on ch1 (1G) at 721,703 ns (entry at 1,800 ns
+  of an integration cycle) the TT frame leaves 280.7 ns late (``tt_late`` 1, model 0). A
+  481-byte BE frame started 4.5 us before it, 3.7 us before the PCF slot at 1,000 ns and
+  before the cycle's pulse, so before the slot reached the scheduler; it ended 313 ns after the
+  slot, the PCF followed it (wait in tc correct) and ended after the TT dispatch time. Every
+  other check holds: TT order kept (36 after, 48 before, 24 on the slot, 2 behind a pushed-back
+  PCF), 61 PCFs behind a frame with tc within 5 ns of TX_DELAY + wait, all INs in schedule at
+  the peers (within 14 ns), TT within 4.7 ns on XGMII. It also shows the IN of the integration
+  cycle sent after its slot had passed, as the SM tests above. 55 s.
 
 Cover points
 ------------
