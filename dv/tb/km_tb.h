@@ -28,6 +28,7 @@ typedef struct {
 
 typedef struct {
   int ch, lane4, err_at;
+  int rate;                         /* -1: the partner's rate; else forced (rate=) */
   uint64_t t_rel;
   kmm_frame_t f;
 } tb_net_frame_t;
@@ -35,6 +36,7 @@ typedef struct {
 typedef struct {                    /* a frame waiting for a channel's receive PHY */
   double due;                       /* DUT ns */
   int lane4, err_at;
+  int rate;                         /* adapter that gets it; -1 the active rate at the time */
   kmm_frame_t f;
 } tb_phyq_ent_t;
 
@@ -51,7 +53,7 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_COMMIT 128
 #define TB_MAX_PCF 64
 
-enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC };
+enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN };  /* WIN: too many windows */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -60,6 +62,7 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int64_t target;                   /* absolute communication cycle */
   int exp_active;
   uint32_t exp_rate;
+  int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -154,6 +157,7 @@ typedef struct {
   double tol_tt[KMM_NUM_RATE];
   double tol_ts[KMM_NUM_RATE];
   int check_counters;
+  int rx_no_drop;                   /* no VL drop counter may count, in the block or the model */
   int max_cycles;
   int sync_after;                   /* integration cycles before the sync error is measured */
   int64_t sync_first_ic;
@@ -225,6 +229,18 @@ void tb_order_tick(int cc_valid, int cc_num, long long cc_start);
 void tb_order_held(int ch, int kind, double dispatch, double sof, int rate);
 void tb_order_be(int ch, double sof);
 void tb_order_final(void);
+/* dead PHY clocks and the link partner's rate (km_tb_phy.c) */
+int tb_phy_opt(const char *name, const char *line);
+void tb_phy_tx_byte(int ch, int rate, int i);
+int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
+int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
+uint64_t tb_phy_ctr_slack(int ch, int k);
+int tb_phy_rx_cut(int ch, int rate, double sfd, int len);
+int tb_phy_rx_stale(int ch, int rate, double sfd);
+void tb_partner_send(int ch, double *t, int *rate, int len);
+int tb_partner_on(void);
+double tb_phy_ts_tol(int ch, int rate, double dts);
+void tb_phy_final(void);
 
 #ifdef __cplusplus
 }
