@@ -41,11 +41,10 @@ int tb_order_opt(const char *name, uint64_t v) {
 static int gap_on(void) { return od.gap_to > od.gap_from && od.gap_from > 0; }
 
 /* Staging stops when clique detection restarts the block (sync count 0, below SYNC_THRESHOLD);
- * after the INs return the block integrates in their first cycle and
- * the walk starts with the next one. */
+ * STABLE rides over one such cycle (back to SYNC), SYNC restarts at the next. When the INs
+ * return the block integrates in their first cycle and the walk starts with the next one. */
 static void set_gap(void) {
   kmm_es_t *es = &tb.es;
-  // STABLE rides over one cycle below the threshold (back to SYNC); SYNC restarts at the next
   es->tt_stop_at = kmm_cc_start(es, od.c0 + od.gap_from + 2);
   es->tt_resume_at = kmm_cc_start(es, od.c0 + od.gap_to + 1);
 }
