@@ -57,13 +57,14 @@ void tb_order_tick(int cc_valid, int cc_num, long long cc_start) {
   }
   if (tb.sync_first_ic >= 0 && !cc_valid) tb.sync_last_time = -1e18;  // a new origin follows
   if (!tb.host_synced || !cc_valid) return;
-  uint64_t dur = kmm_cc_dur(&tb.es);
-  uint64_t origin = (uint64_t)cc_start - (uint64_t)(uint32_t)cc_num * dur;
-  if (od.anchored && origin == tb.es.cc_origin) return;
+  uint64_t start = (uint64_t)cc_start;
+  uint64_t was = kmm_cc_start(&tb.es, (int64_t)(uint32_t)cc_num);
+  if (od.anchored && was == start) return;
   // the dispatch times follow the block's own cycle origin, as in the free-running role; a new
   // origin after a loss of sync moves the host time base with it
-  if (od.anchored) tb.t0 += origin - tb.es.cc_origin;
-  tb.es.cc_origin = origin;
+  if (od.anchored) tb.t0 += start - was;
+  tb.es.cc_origin = start;
+  tb.es.cc_base = (int64_t)(uint32_t)cc_num;
   tb.es.cc_known = 1;
   if (!od.anchored) {
     od.anchored = 1;
@@ -87,8 +88,7 @@ void tb_order_tick(int cc_valid, int cc_num, long long cc_start) {
     }
   }
   if (gap_on()) set_gap();
-  printf("tb: TT dispatch from cycle origin %llu ns (cycle %d at %lld ns)\n",
-         (unsigned long long)origin, cc_num, cc_start);
+  printf("tb: TT dispatch from the block's cycle %d at %lld ns\n", cc_num, cc_start);
 }
 
 /* a held frame (TT or PCF IN) started at sof for its dispatch time */
