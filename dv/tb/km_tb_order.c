@@ -63,8 +63,10 @@ void tb_order_tick(int cc_valid, int cc_num, long long cc_start) {
   // the dispatch times follow the block's own cycle origin, as in the free-running role; a new
   // origin after a loss of sync moves the host time base with it
   if (od.anchored) tb.t0 += start - was;
-  tb.es.cc_origin = start;
-  tb.es.cc_base = (int64_t)(uint32_t)cc_num;
+  // cycle numbers count from the first anchor's, so every stimulus time stays after the origin
+  if (!od.anchored) tb.es.cc_base = (int64_t)(uint32_t)cc_num;
+  int64_t since_base = (int64_t)(uint32_t)cc_num - tb.es.cc_base;
+  tb.es.cc_origin = start - (uint64_t)since_base * kmm_cc_dur(&tb.es);
   tb.es.cc_known = 1;
   if (!od.anchored) {
     od.anchored = 1;
