@@ -158,7 +158,8 @@ void tb_order_final(void) {
     if (od.n_after < (uint64_t)od.order_min || od.n_before < (uint64_t)od.order_min ||
         od.n_equal < (uint64_t)od.order_min)
       tb_error("order check: fewer than %d held pairs of some relation", od.order_min);
-    if (od.n_pushed == 0) tb_error("order check: no TT frame behind a PCF pushed back by a lower frame");
+    if (od.n_pushed == 0)
+      tb_error("order check: no TT frame behind a PCF pushed back by a lower frame");
   }
   if (gap_on()) {
     for (int ch = 0; ch < tb.cfg.num_ch; ch++) {

@@ -33,7 +33,8 @@ def sync_regs(c, role, sm_dispatch=1000, max_tx_delay=10000):
 
 
 # sync_loss_launch: (VL, ch0 offset, ch1 offset, host write phase in the cycle before)
-LOSS_TT = [(1, 20, 60, 14000), (2, 1000, 1100, 15000), (3, 5000, 5040, 500), (4, 13000, 13040, 8000)]
+LOSS_TT = [(1, 20, 60, 14000), (2, 1000, 1100, 15000), (3, 5000, 5040, 500),
+           (4, 13000, 13040, 8000)]
 LOSS_GAP, LOSS_RESUME, LOSS_CYCLES = 14, 20, 38
 
 
