@@ -417,6 +417,12 @@ Results (seeds 61, 62):
   the peers (within 14 ns), TT within 4.7 ns on XGMII. It also shows the IN of the integration
   cycle sent after its slot had passed, as the SM tests above. 55 s.
 
+Limits: with ``sync_tt`` the dispatch times come from the block's own cycle origin (the time
+base probe), so these tests check launch against it, not the origin (tb_sync_sc and
+tb_sync_cc_start do that); the moment of the loss comes from the clique rule, not from the
+block. At 1G the TT entries sit 800 ns from the slot, since a PCF takes 672 ns there. A TT frame
+behind a pushed-back PCF needs a short lower frame at the right moment; the seed gives 2-3.
+
 Dead PHY clocks and rate changes on the cable
 ---------------------------------------------
 
@@ -433,7 +439,8 @@ boundary, it arrives one cable delay later at the adapter of its own rate, and d
 both adapters receive, after it only the active one; its stamp is judged at its own rate
 (``opt ts_tol``).
 
-=================  ==========  ===============================================  =======test               config      what                                             case
+=================  ==========  ===============================================  ==============
+test               config      what                                             case
 =================  ==========  ===============================================  ==============
 tb_phy_dead_tx     bench 10G   ch1 on MII: TT (2 VLs), RC and BE; its MII       dead PHY clock
                    + 100M/1G   transmit clock stops 8 us into a TT frame; a
