@@ -84,7 +84,6 @@ module tb_redundancy;
   int         n_be;
   int         n_fresh_keep;
   int         n_rule       [5];  // SN 0 new, SN 0 copy, ahead, late, redundant
-  int         n_fresh_flag_err;  // fresh-flagged copies the unit dropped (errors counted too)
 
   function automatic int sn_dist(int from, int to);  // steps in the 1..255 cycle; 0 precedes 1
     if (from == 0) return to;
@@ -104,7 +103,9 @@ module tb_redundancy;
     if (d.cls == KM_CLS_BE) return 1'b1;
     deliver_all = act.deliver_all || (in_transition && old.deliver_all);
     skew = (in_transition && old.skew < act.skew) ? old.skew : act.skew;
-    fresh = !s.seen || s.tag != d.vl_id || d.fresh;
+    // the redundancy state's own freshness: the ingress flag of a later channel's copy does not
+    // make it new, only the first copy is delivered [R2]
+    fresh = !s.seen || s.tag != d.vl_id;
     if (deliver_all || fresh) keep = 1'b1;
     else if (d.sn == 0) begin
       keep = !(s.zero_vld && t <= s.zero_deadline);
@@ -151,7 +152,6 @@ module tb_redundancy;
   int      rdy_pct;  // output ready probability, percent
   int      stall_left;
   int      trace_vl;  // +trace_vl=N prints every descriptor and event of VL N
-  bit      no_fresh_flag;  // +no_fresh_flag: random traffic never sets the ingress fresh flag
   bit      recent_vld[PIPE];
   int      recent_vl [PIPE];
 
@@ -264,7 +264,6 @@ module tb_redundancy;
                      out.desc.sn, x.what);
           if (out.keep !== x.keep || out.desc !== x.d) begin
             errors++;
-            if (x.d.fresh && x.keep && out.keep === 1'b0) n_fresh_flag_err++;
             if (errors <= 30)
               $display(
                   "ERROR: %s at cycle %0d: keep %0b ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b, expected keep %0b ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b",
@@ -571,7 +570,8 @@ module tb_redundancy;
     drain();
   endtask
 
-  // fresh state by tag and by the ingress fresh flag; deliver-all with the channel tag
+  // fresh state by tag (the ingress fresh flag alone does not make a copy new); deliver-all with
+  // the channel tag
   task automatic case_fresh_all();
     int              v = VL_TAG;
     km_vl_id_t       tag_b = km_vl_id_t'(16'h0200 | v);
@@ -582,8 +582,9 @@ module tb_redundancy;
     send(0, v, tag_b, 50, t + 200, 1, "tag: tag B, same SN");
     send(1, v, tag_b, 50, t + 300, 0, "tag: copy of tag B");
     send(1, v, tag_a(v), 50, t + 400, 1, "tag: tag A back");
-    send(0, v, tag_a(v), 50, t + 500, 1, "tag: ingress fresh flag", 1'b1);
-    send(1, v, tag_a(v), 50, t + 600, 0, "tag: copy after the fresh one");
+    send(0, v, tag_a(v), 50, t + 500, 0, "tag: copy with the ingress fresh flag", 1'b1);
+    send(1, v, tag_a(v), 51, t + 600, 1, "tag: next SN with the ingress fresh flag", 1'b1);
+    send(0, v, tag_a(v), 50, t + 650, 0, "tag: older copy");
     send(0, v, tag_a(v), 0, t + 700, 1, "tag: SN 0 of tag A");
     send(0, v, tag_b, 7, t + 800, 1, "tag: tag B after SN 0 of A");
     send(1, v, tag_b, 0, t + 900, 1, "tag: SN 0 of B: no 0 since B's fresh start");
@@ -800,7 +801,7 @@ module tb_redundancy;
           bit              fresh;
           if ($urandom_range(99) < 8) continue;  // lost on this channel
           // the ingress flag: this channel's receive state was fresh (reset or another VL ID)
-          fresh = (!ing_seen[c][v] || ing_tag[c][v] != sender_tag[i]) && !no_fresh_flag;
+          fresh = !ing_seen[c][v] || ing_tag[c][v] != sender_tag[i];
           ing_seen[c][v] = 1'b1;
           ing_tag[c][v] = sender_tag[i];
           ts = t + ch_lat[c] + $urandom_range(0, 100);
@@ -832,7 +833,6 @@ module tb_redundancy;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace_vl=%d", trace_vl)) trace_vl = -1;
-    no_fresh_flag = $test$plusargs("no_fresh_flag");
     if (!$value$plusargs("num_jumps=%d", num_jumps)) num_jumps = (NUM_VL <= 64) ? 256 : 16;
     void'($urandom(seed));
     watchdog_cycles = 3_000_000 + longint'(num_jumps) * (3 * SWEEP_PASS + 1000) +
@@ -844,7 +844,6 @@ module tb_redundancy;
     n_drop = 0;
     n_be = 0;
     n_fresh_keep = 0;
-    n_fresh_flag_err = 0;
     foreach (n_rule[i]) n_rule[i] = 0;
     rdy_pct = 100;
     stall_left = 0;
@@ -920,8 +919,6 @@ module tb_redundancy;
       $display("ERROR: random traffic too thin");
       errors++;
     end
-    if (n_fresh_flag_err != 0)
-      $display("ERROR: %0d copies with the ingress fresh flag dropped as redundant", n_fresh_flag_err);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
