@@ -3,7 +3,7 @@ Verification plan
 
 One transaction-level reference model in C (``dv/model``) and one top-level testbench
 (``dv/tb``), both written from the specification. Unit benches exist only for km_buf_mgr,
-km_tt_sched and km_sync_engine (their own pages), and km_ing_check (below). Every test is a make fragment that runs
+km_tt_sched and km_sync_engine (their own pages), km_ing_check and km_redundancy (below). Every test is a make fragment that runs
 through ``dv/scripts/vtest.sh`` from random initial state with assertions on.
 
 Environment
@@ -381,3 +381,67 @@ only); a stored time left more than 2^39 ns without a sweep (the sweep is given 
 TT windows and SN rule sets of two banks in the same frame at the top level (the model applies
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
+
+Redundancy manager unit bench
+-----------------------------
+
+Unit bench ``dv/unit/redundancy`` (``unit_redundancy``; ``unit_redundancy_flight`` with three
+channels and 1,024 VLs) drives km_redundancy's ports: ingress descriptors per channel
+(valid/ready, at most one per 9 cycles per channel), the time input, the bank control and the
+table bus (FLAGS snooped for deliver-all, SKEW owned: acked and read back), with random ready on
+the output. Its own model takes each descriptor in acceptance order and keeps 64-bit deadlines,
+so it needs no expiry:
+
+=====================  =======================================================================
+descriptor             delivered if
+=====================  =======================================================================
+BE                     always
+deliver-all            always (active bank, or either bank in TRANSITION), with its channel
+fresh (reset, tag)     always; an SN-0 record of the previous VL ID is dropped
+SN 0                   no SN 0 delivered with t <= its t0 + SKEW_MAX
+SN 1..255              1..127 ahead of the last delivered SN, or t > last delivery + SKEW_MAX
+=====================  =======================================================================
+
+A delivery stores SN and deadlines with the SKEW_MAX of that moment (the smaller bank's in
+TRANSITION). Every output is checked in order: keep, and the descriptor unchanged; REDUNDANT
+events per VL against the drops. Arbitration: a channel may be taken while a lower one waits
+only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
+verdict worked out by hand that the model must agree with.
+
+=======================  ========  =============================================  ============
+test                     config    what                                           review
+=======================  ========  =============================================  ============
+unit_redundancy          bench,    1..127 ahead (127, 128, 254, across the wrap,  R2, T10,
+                         flight    from SN 0); SKEW_MAX edge to the ns; SN 0      S1, [idle
+                                   rule on its own deadline; fresh by tag, SN 0   VL expiry]
+                                   after a tag change; deliver-all with the
+                                   channel; BE; same-cycle ties (ch 0 wins, ch 1
+                                   without ch 0), different VLs in one cycle;
+                                   SN 250..255, 1..5 with a loss on one channel;
+                                   TRANSITION (deliver-all of either bank, the
+                                   smaller SKEW_MAX); 600 s of silence in 200 s
+                                   steps with a sweep pass after each: a late
+                                   copy and an SN-0 restart are delivered, their
+                                   next copies are not; 256 times (flight 16) a
+                                   frame 474 s after its deadline at a random
+                                   phase of the sweep, copies after it must drop;
+                                   8,000 random frames over 8 VLs with channel
+                                   latencies up to 20 us, losses, restarts, tag
+                                   changes, ingress fresh flags, host SKEW reads,
+                                   backpressure and a reset under traffic
+=======================  ========  =============================================  ============
+
+Results at this writing: unit_redundancy and unit_redundancy_flight pass (4 s and 8 s to run,
+about 40 s to build each). Sensitivity, private runs on altered copies of km_redundancy without
+its checker: no expiry mark fails the two 600 s cases; a mark written over a delivery (no dirty
+check) fails twice in the 256 after-jump frames; a mark not cleared by a delivery fails the
+copy right after the late one; highest channel first fails the ties and the arbitration check.
+
+Open point: doc/units/rx.rst lists the incoming fresh flag among the causes of fresh state. The
+bench follows R2 and the interpretation above (only the first copy is delivered): a later
+channel's copy whose own ingress state was fresh is redundant. The design behaves so; under the
+literal reading every second channel's copy after a reset or a tag change would be delivered.
+
+Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
+delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
+its 16 jumps.

@@ -17,21 +17,21 @@ module tb_redundancy;
   localparam int SN_CYCLE = 255;
 
   // ---------------------------------------------------------------- DUT
-  logic                       clk = 1'b0;
-  logic                       rst_n;
-  km_regs_t                   regs;
-  km_bank_t                   bank;
-  km_time_t                   time_bus;
-  km_tbus_req_t               tbus_req;
-  km_tbus_rsp_t               tbus_rsp;
-  logic         [NUM_CH-1:0]  in_vld;
-  logic         [NUM_CH-1:0]  in_rdy;
-  km_rxdesc_t   [NUM_CH-1:0]  in_desc;
-  logic                       out_vld;
-  logic                       out_rdy;
-  km_rxdeliv_t                out;
-  km_vl_evt_t                 vl_evt;
-  longint unsigned            now_ns;
+  logic                         clk = 1'b0;
+  logic                         rst_n;
+  km_regs_t                     regs;
+  km_bank_t                     bank;
+  km_time_t                     time_bus;
+  km_tbus_req_t                 tbus_req;
+  km_tbus_rsp_t                 tbus_rsp;
+  logic            [NUM_CH-1:0] in_vld;
+  logic            [NUM_CH-1:0] in_rdy;
+  km_rxdesc_t      [NUM_CH-1:0] in_desc;
+  logic                         out_vld;
+  logic                         out_rdy;
+  km_rxdeliv_t                  out;
+  km_vl_evt_t                   vl_evt;
+  longint unsigned              now_ns;
 
   always #1 clk = ~clk;  // 500 MHz
 
@@ -72,18 +72,18 @@ module tb_redundancy;
     longint unsigned zero_deadline;
   } ref_state_t;
 
-  vl_cfg_t    cfg          [2][NUM_VL];  // per bank, as written over the table bus
-  ref_state_t ref_state    [NUM_VL];
-  int         errors;
-  longint     cycle;
-  int         exp_redundant[NUM_VL];
-  int         seen_redundant[NUM_VL];
-  int         n_accept;
-  int         n_keep;
-  int         n_drop;
-  int         n_be;
-  int         n_fresh_keep;
-  int         n_rule       [5];  // SN 0 new, SN 0 copy, ahead, late, redundant
+  vl_cfg_t cfg[2][NUM_VL];  // per bank, as written over the table bus
+  ref_state_t ref_state[NUM_VL];
+  int errors;
+  longint cycle;
+  int exp_redundant[NUM_VL];
+  int seen_redundant[NUM_VL];
+  int n_accept;
+  int n_keep;
+  int n_drop;
+  int n_be;
+  int n_fresh_keep;
+  int n_rule[5];  // SN 0 new, SN 0 copy, ahead, late, redundant
 
   function automatic int sn_dist(int from, int to);  // steps in the 1..255 cycle; 0 precedes 1
     if (from == 0) return to;
@@ -109,11 +109,11 @@ module tb_redundancy;
     if (deliver_all || fresh) keep = 1'b1;
     else if (d.sn == 0) begin
       keep = !(s.zero_vld && t <= s.zero_deadline);
-      n_rule[keep ? 0 : 1]++;
+      n_rule[keep?0 : 1]++;
     end else begin
       int ahead = sn_dist(s.last_sn, int'(d.sn));
       keep = (ahead >= 1 && ahead <= 127) || t > s.last_deadline;
-      n_rule[(ahead >= 1 && ahead <= 127) ? 2 : keep ? 3 : 4]++;
+      n_rule[(ahead>=1&&ahead<=127)?2 : keep?3 : 4]++;
     end
     if (!keep) return 1'b0;
     if (fresh) s.zero_vld = 1'b0;  // fresh: no history of the previous sender
@@ -132,7 +132,7 @@ module tb_redundancy;
   // ---------------------------------------------------------------- channel drivers
   typedef struct {
     km_rxdesc_t      d;
-    longint unsigned ready_ns;  // presented once local time reaches it
+    longint unsigned ready_ns;   // presented once local time reaches it
     int              hand_keep;  // -1, or the verdict worked out by hand for a directed case
     string           what;
   } item_t;
@@ -143,17 +143,17 @@ module tb_redundancy;
     string      what;
   } expect_t;
 
-  item_t   chq       [NUM_CH][$];
-  item_t   cur       [NUM_CH];
-  bit      presenting[NUM_CH];
-  bit      taken     [NUM_CH];
-  longint  last_pres [NUM_CH];
-  expect_t outq      [$];
+  item_t   chq                                                                [NUM_CH] [$];
+  item_t   cur                                                                [NUM_CH];
+  bit      presenting                                                         [NUM_CH];
+  bit      taken                                                              [NUM_CH];
+  longint  last_pres                                                          [NUM_CH];
+  expect_t outq                                                               [     $];
   int      rdy_pct;  // output ready probability, percent
   int      stall_left;
   int      trace_vl;  // +trace_vl=N prints every descriptor and event of VL N
-  bit      recent_vld[PIPE];
-  int      recent_vl [PIPE];
+  bit      recent_vld                                                         [  PIPE];
+  int      recent_vl                                                          [  PIPE];
 
   always @(negedge clk) begin
     now_ns += 2;
@@ -168,9 +168,10 @@ module tb_redundancy;
         presenting[c] = 1'b1;
         last_pres[c] = cycle;
       end
-      in_vld[c]  = presenting[c];
+      in_vld[c] = presenting[c];
       // the datapath must not use a descriptor that is not valid
-      in_desc[c] = presenting[c] ? cur[c].d : km_rxdesc_t'({$bits(km_rxdesc_t) {$urandom_range(1)}});
+      in_desc[c] = presenting[c] ? cur[c].d :
+          km_rxdesc_t'({$bits(km_rxdesc_t) {$urandom_range(1)}});
     end
     if (stall_left > 0) begin
       stall_left--;
@@ -210,8 +211,9 @@ module tb_redundancy;
             if (recent_vld[p] && in_desc[lo].cls != KM_CLS_BE && recent_vl[p] == int'(in_desc[lo].vl))
               lo_blocked = 1'b1;
             if (!lo_blocked) begin
-              $display("ERROR: %s: channel %0d taken at cycle %0d while channel %0d waits unblocked",
-                       cur[c].what, c, cycle, lo);
+              $display(
+                  "ERROR: %s: channel %0d taken at cycle %0d while channel %0d waits unblocked",
+                  cur[c].what, c, cycle, lo);
               errors++;
             end
           end
@@ -224,9 +226,20 @@ module tb_redundancy;
             errors++;
           end
           if (trace_vl == int'(in_desc[c].vl))
-            $display("trace %0d: take ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b cls %0d tr %0b: model keep %0b (%s)",
-                     cycle, c, in_desc[c].vl, in_desc[c].vl_id, in_desc[c].sn, in_desc[c].sfd_ns,
-                     in_desc[c].fresh, in_desc[c].cls, in_tr, x.keep, x.what);
+            $display(
+                "trace %0d: take ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b cls %0d tr %0b: model keep %0b (%s)",
+                cycle,
+                c,
+                in_desc[c].vl,
+                in_desc[c].vl_id,
+                in_desc[c].sn,
+                in_desc[c].sfd_ns,
+                in_desc[c].fresh,
+                in_desc[c].cls,
+                in_tr,
+                x.keep,
+                x.what
+            );
           outq.push_back(x);
           taken[c] = 1'b1;
           n_accept++;
@@ -260,16 +273,36 @@ module tb_redundancy;
           expect_t x;
           x = outq.pop_front();
           if (trace_vl == int'(out.desc.vl))
-            $display("trace %0d: out keep %0b ch %0d sn %0d (%s)", cycle, out.keep, out.desc.ch,
-                     out.desc.sn, x.what);
+            $display(
+                "trace %0d: out keep %0b ch %0d sn %0d (%s)",
+                cycle,
+                out.keep,
+                out.desc.ch,
+                out.desc.sn,
+                x.what
+            );
           if (out.keep !== x.keep || out.desc !== x.d) begin
             errors++;
             if (errors <= 30)
               $display(
                   "ERROR: %s at cycle %0d: keep %0b ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b, expected keep %0b ch %0d vl %0d id 0x%04h sn %0d t %0d fresh %0b",
-                  x.what, cycle, out.keep, out.desc.ch, out.desc.vl, out.desc.vl_id, out.desc.sn,
-                  out.desc.sfd_ns, out.desc.fresh, x.keep, x.d.ch, x.d.vl, x.d.vl_id, x.d.sn,
-                  x.d.sfd_ns, x.d.fresh);
+                  x.what,
+                  cycle,
+                  out.keep,
+                  out.desc.ch,
+                  out.desc.vl,
+                  out.desc.vl_id,
+                  out.desc.sn,
+                  out.desc.sfd_ns,
+                  out.desc.fresh,
+                  x.keep,
+                  x.d.ch,
+                  x.d.vl,
+                  x.d.vl_id,
+                  x.d.sn,
+                  x.d.sfd_ns,
+                  x.d.fresh
+              );
           end
         end
       end else if (out_vld !== 1'b0 && out_vld !== 1'b1) begin
@@ -282,7 +315,8 @@ module tb_redundancy;
                    vl_evt.vl);
           errors++;
         end else seen_redundant[vl_evt.vl]++;
-        if (trace_vl == int'(vl_evt.vl)) $display("trace %0d: event %0d vl %0d", cycle, vl_evt.ctr, vl_evt.vl);
+        if (trace_vl == int'(vl_evt.vl))
+          $display("trace %0d: event %0d vl %0d", cycle, vl_evt.ctr, vl_evt.vl);
       end
     end
   end
@@ -338,7 +372,7 @@ module tb_redundancy;
     tbus_req.addr = 16'(vl * VL_WORDS + word);
     tbus_req.wdata = wdata;
     @(negedge clk);
-    tbus_req.vld = 1'b0;
+    tbus_req.vld   = 1'b0;
     tbus_req.wdata = $urandom;
     for (int i = 0; i < TBUS_TIMEOUT && tbus_acks == acks; i++) @(negedge clk);
     if (!owned) begin
@@ -348,8 +382,8 @@ module tb_redundancy;
         errors++;
       end
     end else if (tbus_acks != acks + 1) begin
-      $display("ERROR: table bus: VL %0d word %0d %s got %0d acks", vl, word, we ? "write" : "read",
-               tbus_acks - acks);
+      $display("ERROR: table bus: VL %0d word %0d %s got %0d acks", vl, word,
+               we ? "write" : "read", tbus_acks - acks);
       errors++;
     end else if (!we && tbus_rdata !== exp_rdata) begin
       $display("ERROR: table bus: VL %0d SKEW read 0x%08h, written 0x%08h", vl, tbus_rdata,
@@ -376,7 +410,7 @@ module tb_redundancy;
   task automatic swap_banks();
     @(negedge clk);
     bank.active = !bank.active;
-    bank.swap = 1'b1;
+    bank.swap   = 1'b1;
     @(negedge clk);
     bank.swap = 1'b0;
     idle(2);
@@ -441,7 +475,7 @@ module tb_redundancy;
     bit              busy = 1'b1;
     longint unsigned due = 0;
     for (int c = 0; c < NUM_CH; c++)
-    if (chq[c].size() != 0 && chq[c][$].ready_ns > due) due = chq[c][$].ready_ns;
+      if (chq[c].size() != 0 && chq[c][$].ready_ns > due) due = chq[c][$].ready_ns;
     while (now_ns < due) @(negedge clk);
     while (busy) begin
       @(negedge clk);
@@ -499,7 +533,7 @@ module tb_redundancy;
         errors++;
       end
       seen_redundant[v] = 0;
-      exp_redundant[v] = 0;
+      exp_redundant[v]  = 0;
       ref_state[v].seen = 1'b0;
     end
     for (int p = 0; p < PIPE; p++) recent_vld[p] = 1'b0;
@@ -590,9 +624,9 @@ module tb_redundancy;
     send(1, v, tag_b, 0, t + 900, 1, "tag: SN 0 of B: no 0 since B's fresh start");
     send(0, v, tag_b, 0, t + 1000, 0, "tag: copy of B's SN 0");
     for (int c = 0; c < NUM_CH; c++)
-    send(c, VL_ALL, tag_a(VL_ALL), 1, t + 100 + c, 1, $sformatf("all: SN 1 on channel %0d", c));
+      send(c, VL_ALL, tag_a(VL_ALL), 1, t + 100 + c, 1, $sformatf("all: SN 1 on channel %0d", c));
     for (int c = NUM_CH - 1; c >= 0; c--)
-    send(c, VL_ALL, tag_a(VL_ALL), 1, t + 200 + c, 1, $sformatf("all: again on channel %0d", c));
+      send(c, VL_ALL, tag_a(VL_ALL), 1, t + 200 + c, 1, $sformatf("all: again on channel %0d", c));
     send(1, VL_ALL, tag_a(VL_ALL), 0, t + 300, 1, "all: SN 0");
     send(0, VL_ALL, tag_a(VL_ALL), 0, t + 301, 1, "all: SN 0 again");
     // BE: always delivered, never waits for a VL of the same index
@@ -621,21 +655,23 @@ module tb_redundancy;
     idle(20);
     t = now_ns + 20;
     for (int c = 1; c < NUM_CH; c++)
-    put(c, make_desc(c, VL_TIE, tag_a(VL_TIE), 30, t - 500), t, (c == 1) ? 1 : 0, $sformatf(
-        "tie: SN 30 on channel %0d, none on 0", c));
+      put(c, make_desc(c, VL_TIE, tag_a(VL_TIE), 30, t - 500), t, (c == 1) ? 1 : 0, $sformatf(
+          "tie: SN 30 on channel %0d, none on 0", c));
     wait_taken();
     // different VLs in the same cycle: all delivered, one per cycle
     idle(20);
     t = now_ns + 20;
     for (int c = 0; c < NUM_CH; c++)
-    put(c, make_desc(c, (c == 0) ? VL_TIE : VL_TIE2 + c, tag_a((c == 0) ? VL_TIE : VL_TIE2 + c), 40,
-                     t - 500), t, 1, $sformatf("tie: different VLs, channel %0d", c));
+      put(c, make_desc(
+          c, (c == 0) ? VL_TIE : VL_TIE2 + c, tag_a((c == 0) ? VL_TIE : VL_TIE2 + c), 40, t - 500),
+          t, 1, $sformatf("tie: different VLs, channel %0d", c));
     wait_taken();
     // a copy presented on the lower channel one cycle after a higher one's: the higher wins
     idle(20);
     t = now_ns + 20;
     put(1, make_desc(1, VL_TIE, tag_a(VL_TIE), 41, t - 500), t, 1, "tie: channel 1 first");
-    put(0, make_desc(0, VL_TIE, tag_a(VL_TIE), 41, t - 490), t + 2, 0, "tie: channel 0 a cycle later");
+    put(0, make_desc(0, VL_TIE, tag_a(VL_TIE), 41, t - 490), t + 2, 0,
+        "tie: channel 0 a cycle later");
     drain();
   endtask
 
@@ -648,7 +684,8 @@ module tb_redundancy;
     for (int i = 0; i < 11; i++) begin
       bit lost0 = sn == 255 || sn == 3;
       bit lost1 = sn == 1 || sn == 2;
-      if (!lost0) send(0, v, tag_a(v), sn, t + i * 1000, 1, $sformatf("wrap: SN %0d channel 0", sn));
+      if (!lost0)
+        send(0, v, tag_a(v), sn, t + i * 1000, 1, $sformatf("wrap: SN %0d channel 0", sn));
       if (!lost1)
         send(1, v, tag_a(v), sn, t + i * 1000 + 300, lost0 ? 1 : 0, $sformatf(
              "wrap: SN %0d channel 1", sn));
@@ -679,7 +716,8 @@ module tb_redundancy;
     @(negedge clk);
     bank.transition = 1'b0;
     idle(4);
-    send(1, VL_TR_SKEW, tag_a(VL_TR_SKEW), 1, t + 6000, 1, "trans: after, deadline written with 2 us");
+    send(1, VL_TR_SKEW, tag_a(VL_TR_SKEW), 1, t + 6000, 1,
+         "trans: after, deadline written with 2 us");
     send(0, VL_TR_SKEW, tag_a(VL_TR_SKEW), 1, t + 56_000, 0, "trans: after, SKEW 100 us");
     send(0, VL_TR_DA, tag_a(VL_TR_DA), 2, t + 7000, 1, "trans: after, SN 2");
     send(1, VL_TR_DA, tag_a(VL_TR_DA), 2, t + 7100, 0, "trans: after, copy of SN 2");
@@ -695,7 +733,8 @@ module tb_redundancy;
     int              m = VL_IDLE_200;
     int              sn_m = 1;
     longint unsigned t;
-    $display("case idle: 600 s silence, then %0d jumps across expiry (cycle %0d, %0t)", num_jumps, cycle, $time);
+    $display("case idle: 600 s silence, then %0d jumps across expiry (cycle %0d, %0t)", num_jumps,
+             cycle, $time);
     t = now_ns;
     send(0, a, tag_a(a), 7, t, 1, "idle: SN 7");
     send(1, a, tag_a(a), 7, t + 100, 0, "idle: copy of SN 7");
@@ -726,12 +765,14 @@ module tb_redundancy;
       jump(IDLE_STEP_NS, SWEEP_PASS + 100);
       jump(EXPIRE_NS - 64'd1_000_000_000, delay);
       t = now_ns - 300;
-      send(c, a, tag_a(a), 8, t, 1, $sformatf("race %0d: late copy %0d cycles after a jump", i, delay));
+      send(c, a, tag_a(a), 8, t, 1, $sformatf(
+           "race %0d: late copy %0d cycles after a jump", i, delay));
       send((c + 1) % NUM_CH, a, tag_a(a), 8, t + 100, 0, $sformatf("race %0d: copy after it", i));
       send(c, z, tag_a(z), 0, t, 1, $sformatf("race %0d: SN 0 %0d cycles after a jump", i, delay));
       send((c + 1) % NUM_CH, z, tag_a(z), 0, t + 100, 0, $sformatf("race %0d: copy of SN 0", i));
       idle(SWEEP_PASS + 100);
-      send((c + 1) % NUM_CH, a, tag_a(a), 8, t + 200, 0, $sformatf("race %0d: copy a pass later", i));
+      send((c + 1) % NUM_CH, a, tag_a(a), 8, t + 200, 0, $sformatf("race %0d: copy a pass later", i
+           ));
       send(c, z, tag_a(z), 0, t + 200, 0, $sformatf("race %0d: SN 0 copy a pass later", i));
       if (i % 64 == 63) drain();
     end
@@ -742,13 +783,13 @@ module tb_redundancy;
   // Senders on several VLs, each frame copied onto every channel with its own delay (sometimes
   // past SKEW_MAX), losses per channel, restarts with SN 0, tag changes, ingress fresh flags,
   // BE frames, output backpressure, host reads of SKEW, and a reset in the middle.
-  int              rand_vl  [RAND_VLS];
-  int              sender_sn[RAND_VLS];
-  km_vl_id_t       sender_tag[RAND_VLS];
+  int rand_vl[RAND_VLS];
+  int sender_sn[RAND_VLS];
+  km_vl_id_t sender_tag[RAND_VLS];
   longint unsigned ch_last_t[NUM_CH];
-  longint unsigned ch_lat   [NUM_CH];  // path latency of a channel, changed now and then
-  bit              ing_seen [NUM_CH][NUM_VL];
-  km_vl_id_t       ing_tag  [NUM_CH][NUM_VL];
+  longint unsigned ch_lat[NUM_CH];  // path latency of a channel, changed now and then
+  bit ing_seen[NUM_CH][NUM_VL];
+  km_vl_id_t ing_tag[NUM_CH][NUM_VL];
 
   task automatic case_random(int frames);
     longint unsigned t = now_ns;
@@ -772,15 +813,17 @@ module tb_redundancy;
       if (n % 150 == 0) begin  // copies later than SKEW_MAX when the channels' latencies differ
         for (int c = 0; c < NUM_CH; c++) begin
           int roll = $urandom_range(99);
-          ch_lat[c] = (roll < 50) ? $urandom_range(0, 200) :
-              (roll < 80) ? $urandom_range(0, 5000) : $urandom_range(0, 20_000);
+          ch_lat[c] = (roll < 50) ? $urandom_range(0, 200) : (roll < 80) ? $urandom_range(0, 5000) :
+              $urandom_range(0, 20_000);
         end
       end
       if (t < now_ns) t = now_ns;
       t += $urandom_range(20, 200);
       if ($urandom_range(99) < 5) begin
-        int         c = $urandom_range(NUM_CH - 1);
-        km_rxdesc_t d = make_desc(c, $urandom_range(NUM_VL - 1), km_vl_id_t'($urandom), $urandom_range(255), t);
+        int c = $urandom_range(NUM_CH - 1);
+        km_rxdesc_t d = make_desc(
+            c, $urandom_range(NUM_VL - 1), km_vl_id_t'($urandom), $urandom_range(255), t
+        );
         d.cls = KM_CLS_BE;
         if (ch_last_t[c] + 60 > d.sfd_ns) d.sfd_ns = ch_last_t[c] + 60;
         ch_last_t[c] = d.sfd_ns;
@@ -819,7 +862,7 @@ module tb_redundancy;
       end
       if (n % 1000 == 999) $display("random %0d frames at cycle %0d", n + 1, cycle);
       if (n % 500 == 250) begin  // the host read takes the RAM port for a cycle
-        int v = rand_vl[$urandom_range(RAND_VLS - 1)];
+        int v = rand_vl[$urandom_range(RAND_VLS-1)];
         tbus_access(1'b0, v, KM_VLW_SKEW, '0, 1'b1, want_skew[v]);
       end
     end
@@ -913,8 +956,8 @@ module tb_redundancy;
       $display("ERROR: decision %0d seen only %0d times", i, n_rule[i]);
       errors++;
     end
-    $display("accepted %0d: delivered %0d (fresh flag %0d), redundant %0d, BE %0d", n_accept, n_keep,
-             n_fresh_keep, n_drop, n_be);
+    $display("accepted %0d: delivered %0d (fresh flag %0d), redundant %0d, BE %0d", n_accept,
+             n_keep, n_fresh_keep, n_drop, n_be);
     if (n_drop < 1000 || n_keep < 2000) begin
       $display("ERROR: random traffic too thin");
       errors++;
