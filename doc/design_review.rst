@@ -171,7 +171,8 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - Back-to-back minimum TT frames at 10G with ±135 ns windows need 5 open windows.
      - 8 window registers; the commit check rejects images that need more.
-     - none yet (the commit image check for more than 8 open windows is not in a project test)
+     - tb_rx_win8 (12 back-to-back minimum TT frames into ±135 ns windows, 8 open at once; an image
+       needing a 9th window refused with code 8)
    * - R9
      - M
      - 65-byte frames on all flight ports need 1.01 SRAM accesses per cycle.
