@@ -174,8 +174,9 @@ forwarding is needed (same-VL copies one per 5 cycles, different VLs one per cyc
 read of SKEW takes the RAM port for one cycle, during which r0 takes nothing. r0 also waits
 unless the output FIFO has room for everything in flight.
 
-Decision (first-valid-wins): BE, deliver-all and fresh state (incoming fresh flag, tag mismatch,
-reset) deliver. SN 0 delivers unless an SN 0 was delivered within SKEW_MAX. Otherwise deliver if
+Decision (first-valid-wins): BE, deliver-all and fresh state (tag mismatch, reset) deliver. The
+ingress fresh flag is per channel and does not count here: after a restart the first copy is
+delivered once, not once per channel [R2]. SN 0 delivers unless an SN 0 was delivered within SKEW_MAX. Otherwise deliver if
 SN is 1..127 ahead of the last delivered SN L in the 1..255 cycle, or the frame's SFD time is
 more than SKEW_MAX after the last delivery. Else ``keep = 0`` and KM_VC_REDUNDANT. A delivery
 writes tag, L, and the deadlines ``t + SKEW_MAX`` (SKEW_MAX as configured at that delivery).
