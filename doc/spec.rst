@@ -178,6 +178,13 @@ this image, arms if the target communication cycle starts at least COMMIT_LEAD a
 every table at that cycle's start, holds TRANSITION, then releases the retired bank
 (``units/host.rst``). BANK selects the active bank directly only while the block is disabled.
 
+A TT host frame is bound at admission: class, channel mask and priority, refcount from the mask
+[T5]. A TT frame not started by a commit's boundary is sent under the new bank: at the VL's
+first dispatches on its new mask, or once as an RC frame if the VL becomes RC. A frame started
+under the old bank is not sent on a channel only the new bank adds; its copies left on channels
+the new bank drops are flushed, as are all copies of a VL the new bank does not send, counted
+``tt_flush``. The buffer decides this per VL from its rings (``units/buf.rst``).
+
 Errors and counters
 -------------------
 

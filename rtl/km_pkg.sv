@@ -366,6 +366,7 @@ package km_pkg;
   // km_tt_sched -> km_buf_mgr: stage the oldest TT frame of a VL for this channel
   typedef struct packed {
     km_vl_idx_t vl;
+    logic       nb;                                 // dispatch entry of the armed bank
   } km_tt_pop_t;
 
   typedef struct packed {

@@ -8,11 +8,11 @@ per-channel queues and readers, the RX writers, RX queues and host RX readers, a
 
   host tx tt ─► txw tt ─┬─ reserve ─┐                     ┌─► txq[c]: TT rings ─ ttpop ◄─ sch[c]
   host tx rc ─► txw rc ─┤ (diag) ◄──┤ cells: link RAM,    │          RC0..3, BE   cmd ◄─ sch[c]
-  host tx be ─► txw be ─┘           │ free list, spares,  │          done, flush ◄─ txm[c], sweep
+  host tx be ─► txw be ─┘           │ free list, spares,  │          done, flush ◄─ txm[c], settle
      │  lookup, SN                  │ descriptor RAM,     │             │ job
      ▼                              │ pools, releases ◄───┼── releases ─┤
   vltab: FLAGS, SIZE x 2 banks      │                     │             ▼
-     table bus, sweep ─► txq[c]     │                     │          rd[c] ─► beats + meta ─► sch[c]
+     table bus, settle ─► txq[c]    │                     │          rd[c] ─► beats + meta ─► sch[c]
                                     │                     │
   txw tt, be ─► dist ───────────────┼─────────────────────┘
   txw rc ─► shaper ─► dist (release, or drop: free)       rxq: TT, RC, BE queues
@@ -28,7 +28,8 @@ module         does
 =============  ===============================================================================
 km_buf_sram    two km_ram_1p banks, a two-tier round-robin arbiter per bank
 km_buf_cells   link RAM, free list, spare-cell FIFO, descriptor RAM, pools, release pipeline
-km_buf_vltab   VL FLAGS and SIZE words (two banks), table bus, lookups, SN RAM, flush sweep
+km_buf_vltab   VL FLAGS and SIZE words (two banks), table bus, lookups, SN RAM, disable flush
+km_buf_settle  commit settle of the TT rings: copies, RC moves, flushes (below)
 km_buf_wreng   beat-to-word gathering, cell chaining, one spare cell (used by txw and rxw)
 km_buf_txw     host TX writer, one per class: reservation, checks, pad and SN, bind, hand-off
 km_buf_rxw     RX writer per channel: reservation with head cell, beats, fin
@@ -54,7 +55,7 @@ packet, 2 banks        1p     NUM_CELLS x 256 each            2 x 256 x 256     
 link (next cell)       1r1w   NUM_CELLS x CELL_W              256 x 8           4096 x 12
 descriptor             1r1w   NUM_CELLS x (CELL_W+21+VL_W)    256 x 35          4096 x 43
 TX queue link, per ch  1r1w   NUM_CELLS x (CELL_W+11)         256 x 19          4096 x 23
-TT rings, per ch       1r1w   NUM_VL x (3+2(CELL_W+11))       64 x 41           1024 x 49
+TT rings, per ch       1r1w   NUM_VL x 3+2(CELL_W+13+NUM_CH)  64 x 49           1024 x 59
 RX queue link          1r1w   NUM_CELLS x (CELL_W+93)         256 x 101         4096 x 105
 VL words, 2 banks      1r1w   4 x NUM_VL x 32                 4 x 64 x 32       4 x 1024 x 32
 sequence numbers       1r1w   NUM_VL x 8                      64 x 8            1024 x 8
@@ -83,10 +84,11 @@ descriptor write    1 per frame (writer); 1 per release that     release write-b
 descriptor read     1 per replica read; 1 per release            TX readers, then release
 TX queue link       1 write per push (non-empty queue) or        command pop, requeue, push,
                     requeue; 1 read per pop                      flush
-TT rings            read and write per push, pop, flush          pop, push, flush
+TT rings            read and write per push, pop, flush; read    pop, push, flush, settle
+                    and write per settle
 RX queue link       1 write per delivery; 1 read per pop         delivery, then pops
-VL words            1 read per TT/RC host frame; host access;    table bus, sweep, lookups
-                    NUM_VL reads per sweep
+VL words            1 read per TT/RC host frame; host access;    table bus, settle, lookups
+                    1 read per settle
 SN                  1 read + 1 write per admitted TT/RC frame    round robin, 1 per 2 cycles
 ==================  ===========================================  ==============================
 
@@ -96,7 +98,8 @@ RX writer holds up to four words and needs a free slot only for a full word, so 
 cycle is taken. Link read: TX readers at most 3/8 (one per 8 beats), pops one per cycle in the
 rest, RX writers need at most 3/8. Link write: RX writers at most 3/8 and one splice per frame.
 Releases issue one per cycle (a refcount write-back is forwarded to a following release of the
-same frame); a free holds the pipe for its splice, 3 cycles in all.
+same frame); a free holds the pipe for its splice, 3 cycles in all. A settle's refcount add
+takes a release slot, ahead of releases.
 
 Pools and reservations
 ----------------------
@@ -153,15 +156,110 @@ at a frame boundary, alternating with host frames.
 Queues and commands
 -------------------
 
-``ttpop`` answers two cycles later. ``cmd`` RC/BE pops the queue head, TT takes the given cell;
+``ttpop`` answers two cycles later, or after a settle (below). ``cmd`` RC/BE pops the queue head, TT takes the given cell;
 drop releases the replica. A done with ``aborted`` puts an RC/BE replica back at the head of its
 queue (TT, or a disabled channel: released). A push over ``ref_limit[ch][class]`` or into a full
 ring, or to a disabled channel, is released for that channel only. A disabled channel's RC/BE
-queues are popped and released; its TT rings are flushed by the sweep. The sweep runs after
-``swap`` and after any channel disable: it waits 128 cycles, so frames admitted before the
-trigger are in their rings, then takes one VL per 4+ cycles and flushes the rings of a VL that
-is invalid, not TT, or not in the channel's mask in the active bank. A trigger during a pass
-starts it again.
+queues are popped and released; its TT rings are flushed (``tt_flush``) by the disable flush:
+128 cycles after the disable, so frames admitted before it are in their rings, one VL per
+cycle or so; a disable during a pass starts it again. A bank swap is handled by the settle.
+
+TT frames across a commit
+-------------------------
+
+Rule. Old bank O, new bank N; a frame *starts* when a dispatch of O stages it (pops it from a
+ring) on some channel.
+
+=====================================================  ============================================
+TT frame, admitted before the boundary                 under N
+=====================================================  ============================================
+not started by the boundary, VL TT in N                sent at the VL's first dispatch(es) on each
+                                                       channel of N's mask
+not started, VL RC in N                                released once as an RC frame with N's level
+                                                       and mask
+started under O                                        not sent on a channel only N adds; copies
+                                                       left on channels N drops: ``tt_flush``
+VL invalid, BE, tx off or no enabled channel in N      every copy flushed, ``tt_flush``
+class and mask the same in O and N                     nothing changes
+=====================================================  ============================================
+
+Design: settle per VL, decided from the rings themselves.
+
+- A ring entry also holds the frame's bound mask and a *moved* bit. A frame is unstarted when
+  its head is in the ring of every channel of its bound mask: NUM_CH rows of two entries,
+  compared pairwise in one registered step (flight: 15 compares of CELL_W bits), no search.
+- ``settle(v)`` in km_buf_settle, one at a time: read v's words of N (shadow while armed, active
+  after the swap); lock v (pops and distributor pushes of v wait); read row v on every channel;
+  decide per entry (table below); issue one refcount add per frame, then the RC descriptors,
+  then one ring write per channel that changes. About 12 cycles.
+- Triggers: a pop marked ``nb`` (staged for N's target cycle or later) while armed; any pop of
+  a VL the post-swap pass has not reached yet; the post-swap pass itself (128-cycle hold, then
+  every VL; it replaces the flush sweep). A triggered pop is answered after its settle. A
+  channel disable runs the disable flush above.
+- An O pop (``nb`` = 0) that meets a moved entry answers a miss (``tt_empty``) and leaves the
+  ring: the frame already belongs to N, so an O dispatch staged late cannot send a frame a
+  settle has moved.
+- Settle never reads O: entries carry their bound masks, so the retired bank is not read after
+  the swap [R3].
+
+A moved frame cannot start under O (see above), so *moved* is tested first; the unstarted
+test applies to frames not moved.
+
+====================  ====================================  ====================================
+frame                 before the swap                       after the swap
+====================  ====================================  ====================================
+moved                 ―                                     release without count the copies on
+                                                            channels not in N's mask
+unstarted, N TT       append a copy on every channel of     as before, then release without count
+                      N's mask not in the bound mask; set   the copies on channels not in N's
+                      moved on every copy                   mask
+unstarted, N RC       ―                                     remove every copy; one RC descriptor
+                                                            (N's level, mask & ch_en) to the
+                                                            shaper
+started               ―                                     copies on channels not in N's mask:
+                                                            release, ``tt_flush``
+N not TT/RC, or off   ―                                     every copy: release, ``tt_flush``
+====================  ====================================  ====================================
+
+Settle engine, one settle in flight; a triggered settle goes before the pass's next VL:
+
+::
+
+  IDLE ─► VLRD ─► PROBE ─► DECIDE ─► ACT ─► ADD ─► RCD ─► WRITE ─► IDLE
+          N words  row v,    frames of  actions, one per  one per  one ring write per
+          (lock v) every ch  the rows   appends  frame    RC frame channel, unlock v
+
+Ports: txq ``stl`` request (probe, or write with an action per ring slot: keep, keep and set
+moved, remove with a release, remove with a counted release, remove without release; up to two
+appends) and its row answer; ``pop_old`` (armed and not ``nb``), ``pop_hold`` and the epoch into
+txq; ``add`` to km_buf_cells; ``rcd`` (``km_txdesc_t``) to the shaper merge in km_buf_mgr;
+``lock_vl`` to the distributor and the disable flush; VL word reads through km_buf_vltab.
+
+References. ``release without count`` is an ordinary replica release with no ``tt_flush``.
+Appends add their number to the refcount (one add per frame, accepted by the release pipeline
+before the ring writes, so no new copy is sent and released first). An RC move removes every
+copy without a release and adds ``RC channels − copies found`` (signed, REF_W + 1 bits): the
+frame is unstarted and not moved, so all its references are in the rings. An append into a full
+ring is dropped for that channel (``q_drop``) and left out of the add.
+
+Interfaces. ``km_tt_pop_t`` carries ``nb``, set by km_tt_sched from the bank of the dispatch
+entry it stages: on a channel in both masks a pop just before the swap is either O's
+last dispatch or N's prefetched first one, and only the scheduler knows which. The distributor
+push carries the bound mask; ``km_rel_req_t`` carries the add; km_buf_mgr merges settle RC
+descriptors with the RC writer's in front of the shaper (no second ``KM_VC_TX``).
+
+Cost. A ring entry adds its bound mask, *moved* and the commit epoch of *moved* (one bit that
+flips at each arming, so a later commit ignores it): rows of 64 x 49 bench, 1,024 x 59 flight.
+Per settle: one VL word read, one ring read and at most one write per channel, one
+release-pipeline slot per frame. A settle takes about 12 cycles; the pass 128 + 12 NUM_VL
+cycles (bench 1.8 µs, flight 25 µs); a triggered pop waits at most NUM_CH + 1 settles (about
+100 ns), far inside LEAD.
+
+Limits. A frame whose copy was dropped on one channel at push (``q_drop``) counts as started.
+A frame admitted within about 128 cycles of a settle of its VL goes at the next dispatch, as a
+frame admitted after staging does. Appends are not held to ``ref_limit``. A commit armed before
+the previous pass ends (flight: closer than 25 µs after the swap) may count a moved copy as
+``tt_flush``. RC frames whose VL becomes TT are outside the rule.
 
 Drops and counters
 ------------------
@@ -176,7 +274,7 @@ shaper drop (``shp_buf_rel_drop_i``)             KM_VC_TX_DROP for the VL, frame
 replica over the reference limit, ring full,     ``q_drop`` on that channel
 channel disabled at push
 RC/BE replica flushed from a disabled channel    ``q_drop`` on that channel
-TT ring entry flushed by the sweep               ``tt_flush`` on that channel
+TT ring entry flushed (settle, disable)          ``tt_flush`` on that channel
 RX reservation refused                           none here: km_ingress counts ``no_buffer``
 ===============================================  ============================================
 

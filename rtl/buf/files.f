@@ -4,6 +4,7 @@ rtl/buf/km_buf_arb2.sv
 rtl/buf/km_buf_sram.sv
 rtl/buf/km_buf_cells.sv
 rtl/buf/km_buf_vltab.sv
+rtl/buf/km_buf_settle.sv
 rtl/buf/km_buf_wreng.sv
 rtl/buf/km_buf_txw.sv
 rtl/buf/km_buf_rxw.sv

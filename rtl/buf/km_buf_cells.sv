@@ -1,5 +1,6 @@
 // Cell management: link RAM, free list with O(1) chain splice, spare-cell FIFO, descriptor RAM,
-// pool counts with sop reservations [R7], and the release pipeline (refcount, free at zero).
+// pool counts with sop reservations [R7], and the release pipeline (refcount, free at zero;
+// refcount adds for frames moved at a commit).
 module km_buf_cells
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -44,7 +45,12 @@ module km_buf_cells
     // releases
     input  logic         [NUM_REL-1:0] rel_vld_i,
     output logic         [NUM_REL-1:0] rel_rdy_o,
-    input  km_rel_req_t  [NUM_REL-1:0] rel_i
+    input  km_rel_req_t  [NUM_REL-1:0] rel_i,
+    // refcount add (signed), ahead of releases
+    input  logic                       add_vld_i,
+    output logic                       add_rdy_o,
+    input  km_cell_t                   add_head_i,
+    input  logic         [DELTA_W-1:0] add_delta_i
 );
   localparam int CFIFO_DEPTH = 8;
   localparam int LINE_CELLS = NUM_CH;  // FIFO cells only RX writers may take
@@ -262,6 +268,11 @@ module km_buf_cells
   logic                       rel_issue;
   logic                       rel_wb;  // refcount write-back this cycle
   logic                       rel_to_free;
+  logic                       pipe_free;
+  logic                       add_issue;
+  logic                       add_s1_q;  // the op in s1 is an add
+  logic         [DELTA_W-1:0] add_delta_q;
+  logic         [  REF_W-1:0] refcnt_new;
 
   assign splice_req = splice_pend_q;
 
@@ -277,14 +288,18 @@ module km_buf_cells
 
   // A write-back in the cycle a release of the same frame is issued is read stale: forward it.
   assign desc_cur = (wb_vld_q && (wb_head_q == rel_q.head)) ? wb_desc_q : desc_rdata;
-  assign rel_to_free = rel_q.free || (desc_cur.refcnt <= REF_W'(1));
+  assign rel_to_free = !add_s1_q && (rel_q.free || (desc_cur.refcnt <= REF_W'(1)));
   assign rel_wb = rel_s1_q && !rel_to_free;
+  assign refcnt_new = add_s1_q ? REF_W'(DELTA_W'(desc_cur.refcnt) + add_delta_q) :
+      desc_cur.refcnt - 1'b1;
 
-  // One release per cycle; readers have the descriptor read port first, and a free holds the
-  // pipe until its splice is granted.
-  assign rel_issue = !init_q && (|rel_vld_i) && !(|dr_req_i) && !splice_pend_q &&
-      !(rel_s1_q && rel_to_free);
+  // One release or add per cycle; readers have the descriptor read port first, and a free holds
+  // the pipe until its splice is granted.
+  assign pipe_free = !init_q && !(|dr_req_i) && !splice_pend_q && !(rel_s1_q && rel_to_free);
+  assign add_issue = pipe_free && add_vld_i;
+  assign rel_issue = pipe_free && (|rel_vld_i) && !add_vld_i;
   assign rel_rdy_o = rel_gnt & {NUM_REL{rel_issue}};
+  assign add_rdy_o = add_issue;
 
   always_comb begin
     rel_sel = '0;
@@ -297,6 +312,8 @@ module km_buf_cells
     if (!rst_n) begin
       rel_s1_q <= 1'b0;
       rel_q <= '0;
+      add_s1_q <= 1'b0;
+      add_delta_q <= '0;
       wb_vld_q <= 1'b0;
       wb_head_q <= '0;
       wb_desc_q <= '0;
@@ -306,13 +323,19 @@ module km_buf_cells
       splice_ncells_q <= '0;
       splice_pool_q <= '0;
     end else begin
-      rel_s1_q <= rel_issue;
+      rel_s1_q <= rel_issue || add_issue;
+      add_s1_q <= add_issue;
       if (rel_issue) rel_q <= rel_sel;
+      if (add_issue) begin
+        rel_q.free  <= 1'b0;
+        rel_q.head  <= add_head_i;
+        add_delta_q <= add_delta_i;
+      end
       wb_vld_q <= rel_wb;
       if (rel_wb) begin
         wb_head_q <= rel_q.head;
         wb_desc_q <= desc_cur;
-        wb_desc_q.refcnt <= desc_cur.refcnt - 1'b1;
+        wb_desc_q.refcnt <= refcnt_new;
       end
       if (rel_s1_q && rel_to_free) begin
         splice_pend_q   <= 1'b1;
@@ -439,7 +462,7 @@ module km_buf_cells
     if (rel_wb) begin
       dsc_waddr = rel_q.head;
       dsc_wdata = desc_cur;
-      dsc_wdata.refcnt = desc_cur.refcnt - 1'b1;
+      dsc_wdata.refcnt = refcnt_new;
     end else begin
       for (int w = 0; w < NUM_WR; w++) begin
         if (dw_gnt[w]) begin
@@ -448,8 +471,8 @@ module km_buf_cells
         end
       end
     end
-    dsc_ren   = rel_issue || (|dr_gnt);
-    dsc_raddr = rel_issue ? rel_sel.head : '0;
+    dsc_ren   = rel_issue || add_issue || (|dr_gnt);
+    dsc_raddr = add_issue ? add_head_i : rel_issue ? rel_sel.head : '0;
     for (int r = 0; r < NUM_CH; r++) begin
       if (dr_gnt[r]) dsc_raddr = dsc_raddr | dr_addr_i[r];
     end

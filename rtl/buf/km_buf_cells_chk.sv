@@ -27,6 +27,9 @@ module km_buf_cells_chk
     input logic        [    NUM_WR-1:0]                 dw_gnt,
     input logic        [    NUM_CH-1:0]                 dr_gnt,
     input logic                                         rel_issue,
+    input logic                                         add_issue,
+    input logic                                         add_s1_q,
+    input logic        [   DELTA_W-1:0]                 add_delta_q,
     input logic                                         rel_wb,
     input logic                                         rel_s1_q,
     input logic                                         rel_free,
@@ -105,7 +108,19 @@ module km_buf_cells_chk
   a_dw_port :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rel_wb, dw_gnt}));
   a_dr_port :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rel_issue, dr_gnt}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rel_issue, add_issue, dr_gnt}));
+
+  // a refcount add leaves 1..3 references, never wraps
+  a_add_range :
+  assert property (@(posedge clk) disable iff (!rst_n) add_s1_q |-> ($signed(
+      {2'b00, desc_refcnt}
+  ) + $signed(
+      {add_delta_q[DELTA_W-1], add_delta_q}
+  ) >= 1) && ($signed(
+      {2'b00, desc_refcnt}
+  ) + $signed(
+      {add_delta_q[DELTA_W-1], add_delta_q}
+  ) <= 3));
 
   // release requests hold until taken
   for (genvar r = 0; r < NUM_REL; r++) begin : g_rel
@@ -139,6 +154,9 @@ bind km_buf_cells km_buf_cells_chk u_chk (
     .dw_gnt(dw_gnt),
     .dr_gnt(dr_gnt),
     .rel_issue(rel_issue),
+    .add_issue(add_issue),
+    .add_s1_q(add_s1_q),
+    .add_delta_q(add_delta_q),
     .rel_wb(rel_wb),
     .rel_s1_q(rel_s1_q),
     .rel_free(rel_q.free),

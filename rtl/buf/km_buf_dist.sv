@@ -1,5 +1,6 @@
 // Replica distributor: admitted TT and BE frames and shaper releases go to the queues of every
-// channel in their bound mask; a frame the shaper dropped is freed whole and counted.
+// channel in their bound mask; a frame the shaper dropped is freed whole and counted. TT pushes of
+// the VL being settled wait.
 module km_buf_dist
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -20,6 +21,11 @@ module km_buf_dist
     output logic         [NUM_CH-1:0] push_vld_o,
     input  logic         [NUM_CH-1:0] push_rdy_i,
     output km_txq_push_t              push_o,
+    // settle lock: TT pushes of this VL wait; the TT frame being pushed, for the settle start
+    input  logic                      lock_vld_i,
+    input  km_vl_idx_t                lock_vl_i,
+    output logic                      tt_busy_o,
+    output km_vl_idx_t                tt_vl_o,
     // whole-frame free and its count
     output logic                      free_vld_o,
     input  logic                      free_rdy_i,
@@ -36,9 +42,7 @@ module km_buf_dist
   logic                     drop_q;
   logic                     free_done_q;
   logic                     evt_done_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the mask is copied into pend_q
   km_txdesc_t               cur_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   km_chmask_t               pend_q;
   km_txdesc_t               sel;
   logic                     take;
@@ -92,11 +96,16 @@ module km_buf_dist
     end
   end
 
-  assign push_vld_o = (busy_q && !drop_q) ? pend_q : '0;
+  logic locked;
+  assign locked = lock_vld_i && (cur_q.cls == KM_CLS_TT) && (cur_q.vl == lock_vl_i);
+  assign push_vld_o = (busy_q && !drop_q && !locked) ? pend_q : '0;
+  assign tt_busy_o = busy_q && !drop_q && (cur_q.cls == KM_CLS_TT);
+  assign tt_vl_o = cur_q.vl;
   always_comb begin
     push_o.cls  = cur_q.cls;
     push_o.lvl  = cur_q.prio;
     push_o.vl   = cur_q.vl;
+    push_o.mask = cur_q.mask;
     push_o.head = cur_q.head;
     push_o.len  = cur_q.len;
   end

@@ -108,6 +108,10 @@ module km_buf_mgr
   km_buf_desc_t                                  dr_rdata;
   logic         [       NUM_REL-1:0]             rel_vld;
   logic         [       NUM_REL-1:0]             rel_rdy;
+  logic                                          add_vld;
+  logic                                          add_rdy;
+  km_cell_t                                      add_head;
+  logic         [       DELTA_W-1:0]             add_delta;
   km_rel_req_t  [       NUM_REL-1:0]             rel;
   logic         [   NUM_SRAM_CL-1:0]             sram_vld;
   km_sram_req_t [   NUM_SRAM_CL-1:0]             sram_req;
@@ -159,23 +163,45 @@ module km_buf_mgr
       .dr_rdata_o(dr_rdata),
       .rel_vld_i(rel_vld),
       .rel_rdy_o(rel_rdy),
-      .rel_i(rel)
+      .rel_i(rel),
+      .add_vld_i(add_vld),
+      .add_rdy_o(add_rdy),
+      .add_head_i(add_head),
+      .add_delta_i(add_delta)
   );
 
-  // ---------------------------------------------------------------- VL words, SNs, flush sweep
-  logic       [       1:0]            lk_req;
-  km_vl_idx_t [       1:0]            lk_vl;
-  logic       [       1:0]            lk_gnt;
-  logic       [       1:0]            lk_rvld;
-  logic       [       1:0][1:0][31:0] lk_rdata;
-  logic       [       1:0]            sn_req;
-  km_vl_idx_t [       1:0]            sn_vl;
-  logic       [       1:0]            sn_gnt;
-  logic       [       1:0]            sn_rvld;
-  logic       [       7:0]            sn;
-  logic       [NUM_CH-1:0]            flush_vld;
-  logic       [NUM_CH-1:0]            flush_rdy;
-  km_vl_idx_t                         flush_vl;
+  // ---------------------------------------------------------------- VL words, SNs, commit settle
+  logic         [       1:0]            lk_req;
+  km_vl_idx_t   [       1:0]            lk_vl;
+  logic         [       1:0]            lk_gnt;
+  logic         [       1:0]            lk_rvld;
+  logic         [       1:0][1:0][31:0] lk_rdata;
+  logic         [       1:0]            sn_req;
+  km_vl_idx_t   [       1:0]            sn_vl;
+  logic         [       1:0]            sn_gnt;
+  logic         [       1:0]            sn_rvld;
+  logic         [       7:0]            sn;
+  logic         [NUM_CH-1:0]            flush_vld;
+  logic         [NUM_CH-1:0]            flush_rdy;
+  km_vl_idx_t                           flush_vl;
+  logic         [NUM_CH-1:0]            pop_hold;
+  logic         [NUM_CH-1:0]            pop_old;
+  logic                                 epoch;
+  logic         [NUM_CH-1:0]            stl_vld;
+  logic         [NUM_CH-1:0]            stl_rdy;
+  km_stl_req_t  [NUM_CH-1:0]            stl_req;
+  logic         [NUM_CH-1:0]            stl_rsp_vld;
+  km_ring_row_t [NUM_CH-1:0]            stl_row;
+  logic                                 lock_vld;
+  km_vl_idx_t                           lock_vl;
+  logic                                 dist_tt_busy;
+  km_vl_idx_t                           dist_tt_vl;
+  logic                                 rcd_vld;
+  logic                                 rcd_rdy;
+  km_txdesc_t                           rcd;
+  logic                                 st_rd_req;
+  km_vl_idx_t                           st_rd_vl;
+  logic                                 st_rd_gnt;
 
   km_buf_vltab u_vltab (
       .clk(clk),
@@ -197,7 +223,45 @@ module km_buf_mgr
       .sn_o(sn),
       .flush_vld_o(flush_vld),
       .flush_rdy_i(flush_rdy),
-      .flush_vl_o(flush_vl)
+      .flush_vl_o(flush_vl),
+      .st_rd_req_i(st_rd_req),
+      .st_rd_vl_i(st_rd_vl),
+      .st_rd_gnt_o(st_rd_gnt),
+      .lock_vld_i(lock_vld),
+      .lock_vl_i(lock_vl)
+  );
+
+  km_buf_settle u_settle (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_all_regs_i(host_all_regs_i),
+      .host_all_bank_i(host_all_bank_i),
+      .vl_rd_req_o(st_rd_req),
+      .vl_rd_vl_o(st_rd_vl),
+      .vl_rd_gnt_i(st_rd_gnt),
+      .vl_rdata_i(lk_rdata),
+      .ttpop_vld_i(sch_buf_ttpop_vld_i),
+      .ttpop_rdy_i(buf_sch_ttpop_rdy_o),
+      .ttpop_i(sch_buf_ttpop_i),
+      .pop_hold_o(pop_hold),
+      .pop_old_o(pop_old),
+      .epoch_o(epoch),
+      .stl_vld_o(stl_vld),
+      .stl_rdy_i(stl_rdy),
+      .stl_o(stl_req),
+      .stl_rsp_vld_i(stl_rsp_vld),
+      .stl_row_i(stl_row),
+      .lock_vld_o(lock_vld),
+      .lock_vl_o(lock_vl),
+      .dist_tt_busy_i(dist_tt_busy),
+      .dist_tt_vl_i(dist_tt_vl),
+      .add_vld_o(add_vld),
+      .add_rdy_i(add_rdy),
+      .add_head_o(add_head),
+      .add_delta_o(add_delta),
+      .rcd_vld_o(rcd_vld),
+      .rcd_rdy_i(rcd_rdy),
+      .rcd_o(rcd)
   );
 
   // ---------------------------------------------------------------- diagnostic frame routing
@@ -311,10 +375,27 @@ module km_buf_mgr
   assign sn_req = sn_req_w[1:0];
   assign sn_vl = sn_vl_w[1:0];
 
-  // RC frames go to the shaper; TT and BE to the distributor
-  assign buf_shp_desc_vld_o = adm_vld[W_RC];
-  assign adm_rdy[W_RC] = shp_buf_desc_rdy_i;
-  assign buf_shp_desc_o = adm[W_RC];
+  // RC frames go to the shaper, with TT frames a commit moves to RC; TT and BE to the
+  // distributor. The source holds until the shaper takes its descriptor.
+  logic shp_sel_rcd_q;
+  logic shp_busy_q;
+  logic shp_sel_rcd;
+
+  assign shp_sel_rcd = shp_busy_q ? shp_sel_rcd_q : (rcd_vld && !adm_vld[W_RC]);
+  assign buf_shp_desc_vld_o = shp_sel_rcd ? rcd_vld : adm_vld[W_RC];
+  assign buf_shp_desc_o = shp_sel_rcd ? rcd : adm[W_RC];
+  assign adm_rdy[W_RC] = !shp_sel_rcd && shp_buf_desc_rdy_i;
+  assign rcd_rdy = shp_sel_rcd && shp_buf_desc_rdy_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shp_busy_q <= 1'b0;
+      shp_sel_rcd_q <= 1'b0;
+    end else begin
+      shp_busy_q <= buf_shp_desc_vld_o && !shp_buf_desc_rdy_i;
+      shp_sel_rcd_q <= shp_sel_rcd;
+    end
+  end
 
   // ---------------------------------------------------------------- distributor
   logic         [NUM_CH-1:0] push_vld;
@@ -340,6 +421,10 @@ module km_buf_mgr
       .push_vld_o(push_vld),
       .push_rdy_i(push_rdy),
       .push_o(push),
+      .lock_vld_i(lock_vld),
+      .lock_vl_i(lock_vl),
+      .tt_busy_o(dist_tt_busy),
+      .tt_vl_o(dist_tt_vl),
       .free_vld_o(rel_vld[REL_DIST]),
       .free_rdy_i(rel_rdy[REL_DIST]),
       .free_o(rel[REL_DIST]),
@@ -350,7 +435,7 @@ module km_buf_mgr
 
   // ---------------------------------------------------------------- per channel: queues, reader, RX writer
   logic [NUM_CH-1:0]      rxw_busy;
-  logic [NUM_CH-1:0][1:0] txq_qdrop;
+  logic [NUM_CH-1:0][2:0] txq_qdrop;
   logic [NUM_CH-1:0][1:0] txq_ttflush;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
@@ -376,6 +461,14 @@ module km_buf_mgr
         .flush_vld_i(flush_vld[c]),
         .flush_rdy_o(flush_rdy[c]),
         .flush_vl_i(flush_vl),
+        .stl_vld_i(stl_vld[c]),
+        .stl_rdy_o(stl_rdy[c]),
+        .stl_i(stl_req[c]),
+        .stl_rsp_vld_o(stl_rsp_vld[c]),
+        .stl_row_o(stl_row[c]),
+        .pop_hold_i(pop_hold[c]),
+        .pop_old_i(pop_old[c]),
+        .epoch_i(epoch),
         .qhead_o(buf_sch_qhead_o[c]),
         .ttpop_vld_i(sch_buf_ttpop_vld_i[c]),
         .ttpop_rdy_o(buf_sch_ttpop_rdy_o[c]),

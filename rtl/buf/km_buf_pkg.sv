@@ -64,9 +64,46 @@ package km_buf_pkg;
     km_class_e  cls;
     logic [1:0] lvl;
     km_vl_idx_t vl;
+    km_chmask_t mask;  // bound mask (TT ring entry)
     km_cell_t   head;
     km_len_t    len;
   } km_txq_push_t;
+
+  // TT ring entry and row (one row per VL per channel)
+  typedef struct packed {
+    km_cell_t   head;
+    km_len_t    len;
+    km_chmask_t mask;   // bound mask: the frame is unstarted while it is in all these rings
+    logic       moved;  // copied for the armed bank: an old-bank pop leaves it
+    logic       mv_ep;  // commit epoch of moved: a later commit ignores it
+  } km_ring_ent_t;
+
+  typedef struct packed {
+    logic [1:0]                 cnt;
+    logic                       rd;
+    km_ring_ent_t [TT_RING-1:0] ent;
+  } km_ring_row_t;
+
+  // settle action on one ring entry
+  typedef enum logic [2:0] {
+    SA_KEEP    = 3'd0,  // keep as is
+    SA_KEEP_MV = 3'd1,  // keep, moved set
+    SA_REL     = 3'd2,  // remove and release
+    SA_REL_CNT = 3'd3,  // remove, release, count tt_flush
+    SA_DROP    = 3'd4   // remove, no release (reference moved to the RC copy)
+  } km_stl_act_e;
+
+  localparam int DELTA_W = REF_W + 1;  // signed refcount change
+
+  // settle request to one channel: probe (answer the row) or write (actions and appends)
+  typedef struct packed {
+    logic                       probe;
+    km_vl_idx_t                 vl;
+    km_stl_act_e [TT_RING-1:0]  act;       // by age: 0 the oldest entry
+    logic [1:0]                 app_n;
+    km_ring_ent_t [TT_RING-1:0] app;
+    logic [1:0]                 app_drop;  // appends that did not fit: q_drop
+  } km_stl_req_t;
 
   // read job for a channel reader
   typedef struct packed {

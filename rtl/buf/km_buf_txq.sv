@@ -1,6 +1,6 @@
 // Per-channel transmit queues: TT rings (TT_RING per VL) in a ring RAM, RC0..RC3 and BE as linked
 // queues; TT staging, read and drop commands, done and requeue, per-class reference limits [T9],
-// flush of a disabled channel, and replica releases.
+// flush of a disabled channel, ring probes and writes for the commit settle, replica releases.
 module km_buf_txq
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -20,11 +20,23 @@ module km_buf_txq
     input  logic                 flush_vld_i,
     output logic                 flush_rdy_o,
     input  km_vl_idx_t           flush_vl_i,
+    // commit settle: probe a row (answered with the row) or write its actions
+    input  logic                 stl_vld_i,
+    output logic                 stl_rdy_o,
+    input  km_stl_req_t          stl_i,
+    output logic                 stl_rsp_vld_o,
+    output km_ring_row_t         stl_row_o,
+    // pops wait while held; an old-bank pop leaves a moved entry
+    input  logic                 pop_hold_i,
+    input  logic                 pop_old_i,
+    input  logic                 epoch_i,
     // scheduler
     output km_qhead_t      [4:0] qhead_o,
     input  logic                 ttpop_vld_i,
     output logic                 ttpop_rdy_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // nb is used by the settle (km_buf_settle)
     input  km_tt_pop_t           ttpop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                 ttpop_rsp_vld_o,
     output km_tt_pop_rsp_t       ttpop_rsp_o,
     input  logic                 cmd_vld_i,
@@ -43,7 +55,7 @@ module km_buf_txq
     input  logic                 rel_rdy_i,
     output km_rel_req_t          rel_o,
     // statistics: events this cycle
-    output logic           [1:0] qdrop_cnt_o,
+    output logic           [2:0] qdrop_cnt_o,
     output logic           [1:0] ttflush_cnt_o,
     // checker visibility
     output logic                 done_ovf_o
@@ -58,17 +70,6 @@ module km_buf_txq
   localparam int NUM_RSRC = 4;  // release sources: ring, command, done, list
 
   typedef struct packed {
-    km_cell_t head;
-    km_len_t  len;
-  } ring_ent_t;
-
-  typedef struct packed {
-    logic [1:0]              cnt;
-    logic                    rd;
-    ring_ent_t [TT_RING-1:0] ent;
-  } ring_row_t;
-
-  typedef struct packed {
     logic     aborted;
     km_src_e  src;
     km_cell_t head;
@@ -81,10 +82,12 @@ module km_buf_txq
     R_MOD
   } ring_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     RO_POP,
     RO_PUSH,
-    RO_FLUSH
+    RO_FLUSH,
+    RO_PROBE,
+    RO_WRITE
   } ring_op_e;
 
   typedef enum logic [2:0] {
@@ -125,59 +128,79 @@ module km_buf_txq
   localparam int RS_LIST = 3;
 
   // ================================================================ TT rings
-  ring_state_e               ring_state_q;
-  ring_op_e                  ring_op_q;
-  km_vl_idx_t                ring_vl_q;
-  ring_ent_t                 ring_new_q;
-  km_vl_idx_t                init_idx_q;
-  ring_row_t                 row_rd;
-  ring_row_t                 row_wr;
-  logic                      row_wen;
-  logic                      ring_issue;
-  ring_op_e                  ring_op_sel;
-  km_vl_idx_t                ring_vl_sel;
-  logic                      ring_push_tt;
-  km_cell_t    [TT_RING-1:0] rrel_q;  // entries to release
-  logic        [        1:0] rrel_cnt_q;
-  logic        [        1:0] ring_qdrop;
-  logic        [        1:0] ring_flush_n;
-  logic                      ring_push_ok;
-  logic        [        1:0] ring_rel_n;
-  km_cell_t    [TT_RING-1:0] ring_rel_head;
+  ring_state_e                ring_state_q;
+  ring_op_e                   ring_op_q;
+  km_vl_idx_t                 ring_vl_q;
+  km_ring_ent_t               ring_new_q;
+  logic                       ring_old_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the row address is taken from ring_vl_q
+  km_stl_req_t                stl_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  km_vl_idx_t                 init_idx_q;
+  km_ring_row_t               row_rd;
+  km_ring_row_t               row_wr;
+  logic                       row_wen;
+  logic                       ring_issue;
+  ring_op_e                   ring_op_sel;
+  km_vl_idx_t                 ring_vl_sel;
+  logic                       ring_push_tt;
+  logic                       ring_pop_req;
+  km_cell_t     [TT_RING-1:0] rrel_q;  // entries to release
+  logic         [        1:0] rrel_cnt_q;
+  logic         [        1:0] ring_qdrop;
+  logic         [        1:0] ring_flush_n;
+  logic         [        1:0] ring_rel_n;
+  km_cell_t     [TT_RING-1:0] ring_rel_head;
+  logic                       ring_pop_hit;
+  logic         [        2:0] ring_kept_n;  // entries a settle write keeps or appends
+  logic         [        1:0] ring_add_n;  // entries added: push, appends
+  logic         [        1:0] ring_rm_n;  // entries removed: flush, settle
 
   assign ring_push_tt = push_vld_i && (push_i.cls == KM_CLS_TT);
+  assign ring_pop_req = ttpop_vld_i && !pop_hold_i;
   assign ring_issue = (ring_state_q == R_IDLE) && (rrel_cnt_q == '0) &&
-      (ttpop_vld_i || ring_push_tt || flush_vld_i);
+      (ring_pop_req || ring_push_tt || flush_vld_i || stl_vld_i);
   always_comb begin
-    if (ttpop_vld_i) begin
+    if (ring_pop_req) begin
       ring_op_sel = RO_POP;
       ring_vl_sel = ttpop_i.vl;
     end else if (ring_push_tt) begin
       ring_op_sel = RO_PUSH;
       ring_vl_sel = push_i.vl;
-    end else begin
+    end else if (flush_vld_i) begin
       ring_op_sel = RO_FLUSH;
       ring_vl_sel = flush_vl_i;
+    end else begin
+      ring_op_sel = stl_i.probe ? RO_PROBE : RO_WRITE;
+      ring_vl_sel = stl_i.vl;
     end
   end
   assign ttpop_rdy_o = ring_issue && (ring_op_sel == RO_POP);
   assign flush_rdy_o = ring_issue && (ring_op_sel == RO_FLUSH);
+  assign stl_rdy_o = ring_issue && ((ring_op_sel == RO_PROBE) || (ring_op_sel == RO_WRITE));
+  // an old-bank pop leaves a frame already copied for the armed bank
+  assign ring_pop_hit = (row_rd.cnt != '0) && !(ring_old_q && row_rd.ent[row_rd.rd].moved &&
+      (row_rd.ent[row_rd.rd].mv_ep == epoch_i));
 
   always_comb begin
+    km_ring_ent_t e;
+    e = '0;
     row_wr = row_rd;
     row_wen = 1'b0;
     ring_qdrop = '0;
     ring_flush_n = '0;
-    ring_push_ok = 1'b0;
     ring_rel_n = '0;
     ring_rel_head = '0;
+    ring_kept_n = '0;
+    ring_add_n = '0;
+    ring_rm_n = '0;
     if (ring_state_q == R_INIT) begin
       row_wr  = '0;
       row_wen = 1'b1;
     end else if (ring_state_q == R_MOD) begin
       unique case (ring_op_q)
         RO_POP: begin
-          if (row_rd.cnt != '0) begin
+          if (ring_pop_hit) begin
             row_wr.cnt = row_rd.cnt - 1'b1;
             row_wr.rd = !row_rd.rd;
             row_wen = 1'b1;
@@ -192,7 +215,7 @@ module km_buf_txq
             row_wr.ent[1'(row_rd.rd+row_rd.cnt[0])] = ring_new_q;
             row_wr.cnt = row_rd.cnt + 1'b1;
             row_wen = 1'b1;
-            ring_push_ok = 1'b1;
+            ring_add_n = 2'd1;
           end
         end
         RO_FLUSH: begin
@@ -200,17 +223,54 @@ module km_buf_txq
           row_wen = 1'b1;
           ring_flush_n = row_rd.cnt;
           ring_rel_n = row_rd.cnt;
+          ring_rm_n = row_rd.cnt;
           ring_rel_head[0] = row_rd.ent[row_rd.rd].head;
           ring_rel_head[1] = row_rd.ent[!row_rd.rd].head;
         end
-        default: ;
+        RO_WRITE: begin
+          // kept entries in age order, then the appends; the row restarts at slot 0
+          row_wr.rd = 1'b0;
+          row_wen   = 1'b1;
+          for (int i = 0; i < TT_RING; i++) begin
+            e = row_rd.ent[1'(row_rd.rd+1'(i))];
+            if (2'(i) < row_rd.cnt) begin
+              unique case (stl_q.act[i])
+                SA_KEEP, SA_KEEP_MV: begin
+                  if (stl_q.act[i] == SA_KEEP_MV) begin
+                    e.moved = 1'b1;
+                    e.mv_ep = epoch_i;
+                  end
+                  row_wr.ent[ring_kept_n[0]] = e;
+                  ring_kept_n = ring_kept_n + 1'b1;
+                end
+                SA_REL, SA_REL_CNT: begin
+                  ring_rel_head[ring_rel_n[0]] = e.head;
+                  ring_rel_n = ring_rel_n + 1'b1;
+                  if (stl_q.act[i] == SA_REL_CNT) ring_flush_n = ring_flush_n + 1'b1;
+                end
+                default: ;  // SA_DROP: the reference went with the RC copy
+              endcase
+              if (stl_q.act[i] inside {SA_REL, SA_REL_CNT, SA_DROP}) ring_rm_n = ring_rm_n + 1'b1;
+            end
+          end
+          for (int i = 0; i < TT_RING; i++) begin
+            if (2'(i) < stl_q.app_n) begin
+              row_wr.ent[ring_kept_n[0]] = stl_q.app[i];
+              ring_kept_n = ring_kept_n + 1'b1;
+            end
+          end
+          row_wr.cnt = 2'(ring_kept_n);
+          ring_add_n = stl_q.app_n;
+          ring_qdrop = stl_q.app_drop;
+        end
+        default: ;  // RO_PROBE reads only
       endcase
     end
   end
 
   km_ram_1r1w #(
       .DEPTH(NUM_VL),
-      .WIDTH($bits(ring_row_t))
+      .WIDTH($bits(km_ring_row_t))
   ) u_ring_ram (
       .clk  (clk),
       .wen  (row_wen),
@@ -227,13 +287,18 @@ module km_buf_txq
       ring_op_q <= RO_POP;
       ring_vl_q <= '0;
       ring_new_q <= '0;
+      ring_old_q <= 1'b0;
+      stl_q <= '0;
       init_idx_q <= '0;
       rrel_q <= '0;
       rrel_cnt_q <= '0;
       ttpop_rsp_vld_o <= 1'b0;
       ttpop_rsp_o <= '0;
+      stl_rsp_vld_o <= 1'b0;
+      stl_row_o <= '0;
     end else begin
       ttpop_rsp_vld_o <= 1'b0;
+      stl_rsp_vld_o   <= 1'b0;
       unique case (ring_state_q)
         R_INIT: begin
           init_idx_q <= init_idx_q + 1'b1;
@@ -245,6 +310,11 @@ module km_buf_txq
             ring_vl_q <= ring_vl_sel;
             ring_new_q.head <= push_i.head;
             ring_new_q.len <= push_i.len;
+            ring_new_q.mask <= push_i.mask;
+            ring_new_q.moved <= 1'b0;
+            ring_new_q.mv_ep <= 1'b0;
+            ring_old_q <= pop_old_i;
+            stl_q <= stl_i;
             ring_state_q <= R_MOD;
           end
         end
@@ -252,9 +322,13 @@ module km_buf_txq
           ring_state_q <= R_IDLE;
           if (ring_op_q == RO_POP) begin
             ttpop_rsp_vld_o  <= 1'b1;
-            ttpop_rsp_o.hit  <= (row_rd.cnt != '0);
-            ttpop_rsp_o.head <= (row_rd.cnt != '0) ? row_rd.ent[row_rd.rd].head : '0;
-            ttpop_rsp_o.len  <= (row_rd.cnt != '0) ? row_rd.ent[row_rd.rd].len : '0;
+            ttpop_rsp_o.hit  <= ring_pop_hit;
+            ttpop_rsp_o.head <= ring_pop_hit ? row_rd.ent[row_rd.rd].head : '0;
+            ttpop_rsp_o.len  <= ring_pop_hit ? row_rd.ent[row_rd.rd].len : '0;
+          end
+          if (ring_op_q == RO_PROBE) begin
+            stl_rsp_vld_o <= 1'b1;
+            stl_row_o <= row_rd;
           end
         end
         default: ring_state_q <= R_IDLE;
@@ -542,9 +616,9 @@ module km_buf_txq
   always_comb begin
     cls_inc = '0;
     cls_dec = '0;
-    if (ring_push_ok) cls_inc[CLS_TT] = 2'd1;
+    cls_inc[CLS_TT] = ring_add_n;
     if (lq_push_gnt) cls_inc[push_cls] = 2'd1;
-    cls_dec[CLS_TT] = ring_flush_n;
+    cls_dec[CLS_TT] = ring_rm_n;
     if (rsrc_gnt[RS_CMD]) cls_dec[src_cls(cmd_q.src)] = cls_dec[src_cls(cmd_q.src)] + 2'd1;
     if (rsrc_gnt[RS_DONE]) cls_dec[src_cls(done_cur.src)] = cls_dec[src_cls(done_cur.src)] + 2'd1;
     if (flush_wait_q && lq_pop_vld) begin
@@ -569,6 +643,6 @@ module km_buf_txq
   end
 
   // ---------------------------------------------------------------- events
-  assign qdrop_cnt_o   = ring_qdrop + 2'(lq_qdrop) + 2'(flush_wait_q && lq_pop_vld);
+  assign qdrop_cnt_o   = 3'(ring_qdrop) + 3'(lq_qdrop) + 3'(flush_wait_q && lq_pop_vld);
   assign ttflush_cnt_o = ring_flush_n;
 endmodule

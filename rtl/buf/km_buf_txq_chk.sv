@@ -1,5 +1,5 @@
 // Bound checker for km_buf_txq: done FIFO never overflows, commands name a non-empty queue,
-// replica counts never underflow, handshakes hold.
+// replica counts never underflow, handshakes hold, a settle write fits its ring row.
 module km_buf_txq_chk
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -20,8 +20,13 @@ module km_buf_txq_chk
     input km_rel_req_t             rel_o,
     input logic                    push_vld_i,
     input logic                    push_rdy_o,
-    input km_txq_push_t            push_i
+    input km_txq_push_t            push_i,
+    input logic                    settle_write,
+    input logic         [2:0]      ring_kept_n
 );
+  a_settle_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settle_write |-> (ring_kept_n <= 3'(TT_RING)));
   a_done_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) !done_ovf_o);
   a_cmd_queue :
@@ -63,5 +68,7 @@ bind km_buf_txq km_buf_txq_chk u_chk (
     .rel_o(rel_o),
     .push_vld_i(push_vld_i),
     .push_rdy_o(push_rdy_o),
-    .push_i(push_i)
+    .push_i(push_i),
+    .settle_write((ring_state_q == R_MOD) && (ring_op_q == RO_WRITE)),
+    .ring_kept_n(ring_kept_n)
 );

@@ -1,5 +1,6 @@
 // VL words owned by the buffer (FLAGS, SIZE; two banks) with their table-bus port, writer lookups,
-// the per-VL transmit sequence numbers, and the TT ring flush sweep after a bank swap [T5].
+// the per-VL transmit sequence numbers, the read port of the commit settle, and the TT ring flush
+// of disabled channels.
 module km_buf_vltab
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -9,7 +10,7 @@ module km_buf_vltab
     /* verilator lint_off UNUSEDSIGNAL */  // only the channel enables are used
     input km_regs_t host_all_regs_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // only active and swap are used
+    /* verilator lint_off UNUSEDSIGNAL */  // only active is used
     input km_bank_t host_all_bank_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input km_tbus_req_t host_all_tbus_i,
@@ -27,24 +28,29 @@ module km_buf_vltab
     output logic [1:0] sn_gnt_o,
     output logic [1:0] sn_rvld_o,
     output logic [7:0] sn_o,
-    // TT ring flush requests, one VL at a time to every channel that must drop it
+    // TT ring flush of disabled channels, one VL at a time
     output logic [NUM_CH-1:0] flush_vld_o,
     input logic [NUM_CH-1:0] flush_rdy_i,
-    output km_vl_idx_t flush_vl_o
+    output km_vl_idx_t flush_vl_o,
+    // VL word reads by the commit settle (data on lk_rdata_o the cycle after the grant)
+    input logic st_rd_req_i,
+    input km_vl_idx_t st_rd_vl_i,
+    output logic st_rd_gnt_o,
+    // VL being settled: the disable flush waits
+    input logic lock_vld_i,
+    input km_vl_idx_t lock_vl_i
 );
   localparam int NUM_BANK = 2;
   localparam int NUM_WORD = 2;  // FLAGS, SIZE
   localparam int SN_W = 8;
   localparam int SWEEP_HOLD_W = 7;  // 128 cycles: longer than admission to ring push
   localparam logic [SN_W-1:0] SN_MAX = 8'd255;
-
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     SW_IDLE,
     SW_HOLD,
-    SW_READ,
-    SW_EVAL,
     SW_PUSH
   } sweep_state_e;
+
 
   // ---------------------------------------------------------------- init: clear both banks and SNs
   logic       init_q;
@@ -108,6 +114,7 @@ module km_buf_vltab
   end
 
   // ---------------------------------------------------------------- VL RAMs, read port arbitration
+  // table bus first, then the settle, then the writers' lookups
   logic       [NUM_BANK-1:0][NUM_WORD-1:0][31:0] vl_rdata;
   logic                                          vl_ren;
   km_vl_idx_t                                    vl_raddr;
@@ -115,7 +122,7 @@ module km_buf_vltab
   km_vl_idx_t                                    vl_waddr;
   logic       [        31:0]                     vl_wdata;
   logic       [NUM_BANK-1:0][NUM_WORD-1:0]       vl_wsel;
-  logic                                          sw_rd;
+  logic                                          st_rd;
   km_vl_idx_t                                    sweep_vl_q;
   logic       [         1:0]                     lk_gnt;
 
@@ -124,17 +131,17 @@ module km_buf_vltab
   ) u_lk_rr (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (lk_req_i & {2{!init_q && !tb_rd && !sw_rd}}),
+      .req  (lk_req_i & {2{!init_q && !tb_rd && !st_rd}}),
       .adv  (1'b1),
       .gnt  (lk_gnt)
   );
   assign lk_gnt_o = lk_gnt;
 
   always_comb begin
-    vl_ren   = tb_rd || sw_rd || (|lk_gnt);
+    vl_ren   = tb_rd || st_rd || (|lk_gnt);
     vl_raddr = '0;
     if (tb_rd) vl_raddr = tb_vl;
-    else if (sw_rd) vl_raddr = sweep_vl_q;
+    else if (st_rd) vl_raddr = st_rd_vl_i;
     else if (lk_gnt[1]) vl_raddr = lk_vl_i[1];
     else vl_raddr = lk_vl_i[0];
     vl_wen   = init_q || tb_wr;
@@ -165,6 +172,9 @@ module km_buf_vltab
     end
   end
 
+  assign st_rd = st_rd_req_i && !init_q && !tb_rd;
+  assign st_rd_gnt_o = st_rd;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) lk_rvld_o <= '0;
     else lk_rvld_o <= lk_gnt;
@@ -177,32 +187,19 @@ module km_buf_vltab
     if (tb_rd_q) buf_host_tbus_o.rdata = vl_rdata[tb_bank_q][tb_word_q];
   end
 
-  // ---------------------------------------------------------------- flush sweep
+  // ---------------------------------------------------------------- disable flush
+  // A channel disable flushes every TT ring of the disabled channels, one VL at a time, after
+  // frames admitted before it reached their rings.
   sweep_state_e                    sweep_state_q;
   logic                            sweep_restart_q;
   logic         [SWEEP_HOLD_W-1:0] sweep_hold_q;
   logic         [      NUM_CH-1:0] ch_en_q;
   logic         [      NUM_CH-1:0] flush_pend_q;
   logic                            sweep_trig;
-  /* verilator lint_off UNUSEDSIGNAL */  // the sweep needs valid, class and mask only
-  km_vl_entry_t                    sw_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [      NUM_CH-1:0] sw_need;
+  logic                            sweep_locked;
 
-  assign sweep_trig = host_all_bank_i.swap || (|(ch_en_q & ~host_all_regs_i.ch_en));
-  assign sw_rd = (sweep_state_q == SW_READ) && !init_q && !tb_rd;
-
-  always_comb begin
-    logic [VL_WORDS-1:0][31:0] words;
-    words = '0;
-    words[KM_VLW_FLAGS] = vl_rdata[host_all_bank_i.active][0];
-    words[KM_VLW_SIZE] = vl_rdata[host_all_bank_i.active][1];
-    sw_entry = km_vl_decode(words);
-    for (int c = 0; c < NUM_CH; c++) begin
-      sw_need[c] = !host_all_regs_i.ch_en[c] || !sw_entry.valid || (sw_entry.cls != KM_CLS_TT) ||
-          !sw_entry.mask[c];
-    end
-  end
+  assign sweep_trig   = |(ch_en_q & ~host_all_regs_i.ch_en);
+  assign sweep_locked = lock_vld_i && (lock_vl_i == sweep_vl_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,32 +220,23 @@ module km_buf_vltab
             sweep_state_q <= SW_HOLD;
           end
         end
-        // let frames admitted before the trigger reach their rings before the pass starts
         SW_HOLD: begin
           sweep_hold_q <= sweep_hold_q + 1'b1;
           sweep_vl_q   <= '0;
-          if (sweep_hold_q == '1) sweep_state_q <= SW_READ;
-        end
-        SW_READ: begin
-          if (sw_rd) sweep_state_q <= SW_EVAL;
-        end
-        SW_EVAL: begin
-          flush_pend_q  <= sw_need;
-          sweep_state_q <= SW_PUSH;
+          flush_pend_q <= ~host_all_regs_i.ch_en;
+          if (sweep_hold_q == '1) sweep_state_q <= SW_PUSH;
         end
         SW_PUSH: begin
-          flush_pend_q <= flush_pend_q & ~flush_rdy_i;
-          if ((flush_pend_q & ~flush_rdy_i) == '0) begin
+          if (!sweep_locked) flush_pend_q <= flush_pend_q & ~flush_rdy_i;
+          if (!sweep_locked && ((flush_pend_q & ~flush_rdy_i) == '0)) begin
+            flush_pend_q <= ~host_all_regs_i.ch_en;
             if (sweep_restart_q) begin
-              // a new swap or disable during the pass: start over
               sweep_restart_q <= sweep_trig;
               sweep_vl_q <= '0;
-              sweep_state_q <= SW_READ;
             end else if (sweep_vl_q == km_vl_idx_t'(NUM_VL - 1)) begin
               sweep_state_q <= SW_IDLE;
             end else begin
               sweep_vl_q <= sweep_vl_q + 1'b1;
-              sweep_state_q <= SW_READ;
             end
           end
         end
@@ -256,7 +244,7 @@ module km_buf_vltab
       endcase
     end
   end
-  assign flush_vld_o = (sweep_state_q == SW_PUSH) ? flush_pend_q : '0;
+  assign flush_vld_o = ((sweep_state_q == SW_PUSH) && !sweep_locked) ? flush_pend_q : '0;
   assign flush_vl_o  = sweep_vl_q;
 
   // ---------------------------------------------------------------- sequence numbers

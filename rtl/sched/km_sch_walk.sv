@@ -19,7 +19,8 @@ module km_sch_walk
     output logic              ent_vld_o,
     output km_sch_pkg::tcmp_t ent_t_o,          // dispatch time = cycle start + offset
     output km_vl_idx_t        ent_vl_o,
-    output km_ttmode_e        ent_mode_o
+    output km_ttmode_e        ent_mode_o,
+    output logic              ent_bank_o
 );
 
   import km_sch_pkg::*;
@@ -174,6 +175,7 @@ module km_sch_walk
   assign ent_t_o    = ent_t_q;
   assign ent_vl_o   = ent_vl_q;
   assign ent_mode_o = ent_mode_q;
+  assign ent_bank_o = ent_bank_q;
 
   // ---------------------------------------------------------------- table bus (shadow bank)
   /* verilator lint_off UNUSEDSIGNAL */  // tbl, ch and vld were decoded on capture

@@ -99,6 +99,7 @@ module km_tt_sched
   tcmp_t      ent_t;
   km_vl_idx_t ent_vl;
   km_ttmode_e ent_mode;
+  logic       ent_bank;
   logic       ent_take;
 
   km_sch_walk #(
@@ -116,7 +117,8 @@ module km_tt_sched
       .ent_vld_o      (ent_vld),
       .ent_t_o        (ent_t),
       .ent_vl_o       (ent_vl),
-      .ent_mode_o     (ent_mode)
+      .ent_mode_o     (ent_mode),
+      .ent_bank_o     (ent_bank)
   );
 
   // ---------------------------------------------------------------- staging
@@ -126,6 +128,7 @@ module km_tt_sched
   tcmp_t                       pend_t_q;
   km_ttmode_e                  pend_mode_q;
   km_vl_idx_t                  pend_vl_q;
+  logic                        pend_nb_q;  // staged for the armed bank
   logic                        pend_vld;
   logic                        stage_due;
   logic                        pop_issue;
@@ -151,7 +154,7 @@ module km_tt_sched
   assign pop_done = pend_vld && buf_sch_ttpop_rsp_vld_i;
 
   assign sch_buf_ttpop_vld_o = pop_state_q == POP_REQ;
-  assign sch_buf_ttpop_o = '{vl: pend_vl_q};
+  assign sch_buf_ttpop_o = '{vl: pend_vl_q, nb: pend_nb_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,6 +164,7 @@ module km_tt_sched
       pend_t_q    <= '0;
       pend_mode_q <= KM_TTM_RESERVE;
       pend_vl_q   <= '0;
+      pend_nb_q   <= 1'b0;
     end else begin
       now_lead_q  <= now + tcmp_t'(host_all_regs_i.lead);
       stage_due_q <= ent_vld && !ent_take && t_ge(now_lead_q, ent_t);
@@ -171,6 +175,7 @@ module km_tt_sched
             pend_t_q    <= ent_t;
             pend_mode_q <= ent_mode;
             pend_vl_q   <= ent_vl;
+            pend_nb_q   <= host_all_bank_i.armed && (ent_bank != host_all_bank_i.active);
           end
         end
         POP_REQ: begin
