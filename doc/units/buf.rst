@@ -179,7 +179,7 @@ not started, VL RC in N                                released once as an RC fr
                                                        and mask
 started under O                                        not sent on a channel only N adds; copies
                                                        left on channels N drops: ``tt_flush``
-VL invalid, BE, tx off or no enabled channel in N      every copy flushed, ``tt_flush``
+VL invalid, BE, or no enabled channel in N             every copy flushed, ``tt_flush``
 class and mask the same in O and N                     nothing changes
 =====================================================  ============================================
 
@@ -218,7 +218,7 @@ unstarted, N RC       ―                                     remove every copy;
                                                             shaper
 started               ―                                     copies on channels not in N's mask:
                                                             release, ``tt_flush``
-N not TT/RC, or off   ―                                     every copy: release, ``tt_flush``
+N sends nothing       ―                                     every copy: release, ``tt_flush``
 ====================  ====================================  ====================================
 
 Settle engine, one settle in flight; a triggered settle goes before the pass's next VL:

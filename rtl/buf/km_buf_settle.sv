@@ -95,7 +95,7 @@ module km_buf_settle
   assign vl_rd_vl_o = st_vl_q;
 
   // ---------------------------------------------------------------- bank that decides
-  /* verilator lint_off UNUSEDSIGNAL */  // valid, tx_en, class, level and mask are used
+  /* verilator lint_off UNUSEDSIGNAL */  // valid, class, level and mask are used
   km_vl_entry_t n_ent;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -392,9 +392,10 @@ module km_buf_settle
         ST_VLDAT: begin
           n_mask_q <= n_ent.mask & host_all_regs_i.ch_en;
           n_prio_q <= n_ent.prio;
-          n_tt_q <= n_ent.valid && n_ent.tx_en && (n_ent.cls == KM_CLS_TT) &&
+          // tx_en gates admission only: frames already admitted still go
+          n_tt_q <= n_ent.valid && (n_ent.cls == KM_CLS_TT) &&
               ((n_ent.mask & host_all_regs_i.ch_en) != '0);
-          n_rc_q <= n_ent.valid && n_ent.tx_en && (n_ent.cls == KM_CLS_RC) &&
+          n_rc_q <= n_ent.valid && (n_ent.cls == KM_CLS_RC) &&
               ((n_ent.mask & host_all_regs_i.ch_en) != '0);
           st_state_q <= ST_PROBE;
         end
