@@ -81,7 +81,8 @@ rxm_ing                             km_rxmac_t           beats without FCS, SFD 
 ing_buf_rsv/wr/fin                  km_rxw_*             reserve at sop, write at line rate, keep or free
 ing_red / red_buf                   km_rxdesc_t/deliv_t  accepted frames, delivery verdict
 ing_sync_pcf                        km_pcf_rx_t          well-formed PCF with its SFD stamp
-sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispatch time
+sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispatch time, or behind the line
+                                                         with the wait added to tc (no guard)
 all_sta_evt[c], all_sta_vlevt       km_port/vl_evt_t     counter events
 ==================================  ===================  ===================================================
 
@@ -144,7 +145,10 @@ Time
 
 ``time_ns``: 64-bit ns plus a 16-bit fraction (24 bits inside km_time_base), +INC + slew every
 core cycle, INC nominally 2 ns, ``|slew| <= SLEW_MAX < INC``, never loaded. Units compare times as
-wrap-safe differences on 40 bits (``km_time_ge``). Synchronized time is (integration cycle,
+wrap-safe differences on 40 bits (``km_time_ge``), right up to 549 s apart. A per-VL time kept
+across an idle time (shaper pacing, policing base, redundancy deadlines) is expired by a
+background sweep well before that (the shaper once passed, ingress and redundancy at 275 s), and
+an expired time compares as past. Synchronized time is (integration cycle,
 ``time_ns - ic_start``); the communication cycle is ``2^CC_LOG2`` integration cycles. Dispatch
 times and transmit stamps refer to start of frame (/S/, the first preamble octet) at the PHY
 interface; receive stamps to the SFD there. Static delays per port and rate are registers.

@@ -134,6 +134,7 @@ typedef struct kmm_rxexp {
   int cls, ch, vl;
   uint16_t vl_id;
   uint64_t ts;                      /* SFD time */
+  int rate;                         /* rate it was received at */
   kmm_frame_t f;                    /* destination through SN (FCS stripped) */
 } kmm_rxexp_t;
 
@@ -153,7 +154,7 @@ typedef struct {                    /* receive state per VL and channel, tagged 
   int fresh;
   uint16_t tag;
   int psn;
-  int64_t tat;
+  int64_t base;                     /* policing base time, without the BAG */
   int win_used_cc;                  /* last communication cycle whose window accepted, per entry below */
 } kmm_rxvl_t;
 
