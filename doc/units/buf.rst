@@ -211,8 +211,8 @@ frame                 before the swap                       after the swap
 moved                 ―                                     release without count the copies on
                                                             channels not in N's mask
 unstarted, N TT       append a copy on every channel of     as before, then release without count
-                      N's mask not in the bound mask; set   the copies on channels not in N's
-                      moved on every copy                   mask
+                      N's mask not in the bound mask; if    the copies on channels not in N's
+                      one is appended, set moved on all     mask
 unstarted, N RC       ―                                     remove every copy; one RC descriptor
                                                             (N's level, mask & ch_en) to the
                                                             shaper
@@ -243,10 +243,10 @@ frame is unstarted and not moved, so all its references are in the rings. An app
 ring is dropped for that channel (``q_drop``) and left out of the add.
 
 Interfaces. ``km_tt_pop_t`` carries ``nb``, set by km_tt_sched from the bank of the dispatch
-entry it stages: on a channel in both masks a pop just before the swap is either O's
-last dispatch or N's prefetched first one, and only the scheduler knows which. The distributor
-push carries the bound mask; ``km_rel_req_t`` carries the add; km_buf_mgr merges settle RC
-descriptors with the RC writer's in front of the shaper (no second ``KM_VC_TX``).
+entry it stages: on a channel in both masks a pop just before the swap is either O's last
+dispatch or N's prefetched first one, and only the scheduler knows which. The distributor push
+carries the bound mask; km_buf_mgr merges settle RC descriptors with the RC writer's in front of
+the shaper (no second ``KM_VC_TX``).
 
 Cost. A ring entry adds its bound mask, *moved* and the commit epoch of *moved* (one bit that
 flips at each arming, so a later commit ignores it): rows of 64 x 49 bench, 1,024 x 59 flight.
