@@ -104,8 +104,9 @@ PHY clocks     156.25 /    per channel: XGMII tx/rx, GMII tx/rx, MII tx/rx adapt
 
 One ``rst_n`` (active low, asynchronous assert) feeds one ``km_rst_sync`` per domain; no domain is
 reset alone. Crossings, all through the wrappers: WB requests and responses (two
-``km_async_fifo``), every PHY adapter's data (``km_async_fifo``), launch counts into PHY clocks
-(``km_sync_gray``), SFD marks and underrun events into clk_core (toggle through ``km_sync_2ff``),
+``km_async_fifo``), every PHY adapter's data (``km_async_fifo``), launch and skip counts into PHY
+clocks (``km_sync_gray``), transmit flush requests into PHY clocks (``km_rst_sync``), SFD marks,
+underrun events, flush levels and PHY clock toggles into clk_core (``km_sync_2ff``),
 ``irq_o`` into clk_wb (``km_sync_2ff``). Nothing else crosses.
 
 Frame formats
@@ -177,6 +178,12 @@ words 0 to 4; then the port rate of each channel. COMMIT locks the shadow bank, 
 this image, arms if the target communication cycle starts at least COMMIT_LEAD ahead, swaps
 every table at that cycle's start, holds TRANSITION, then releases the retired bank
 (``units/host.rst``). BANK selects the active bank directly only while the block is disabled.
+
+Port-rate change: transmit moves to the new adapter at the first frame after the swap while the
+old adapter drains its FIFO. Receive keeps the old adapter open for TRANSITION, so frames still
+on the cable at the old rate arrive; the mux takes whole frames from either adapter, never
+interleaved, each stamped with its own adapter's constants. After TRANSITION only the new
+adapter's frames are taken (``units/phy.rst``).
 
 Errors and counters
 -------------------

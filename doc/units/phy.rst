@@ -2,25 +2,31 @@ km_phy_if
 =========
 
 PHY interface of one channel: an XGMII, a GMII and an MII adapter, each with its own FIFO per
-direction, the transmit rate routing, the receive rate mux, launch hold and the SFD mark.
+direction, the transmit rate routing, the receive rate mux, launch hold, the SFD mark and
+stopped-clock handling.
 
 ::
 
   clk_core                                        | PHY clocks
                                                   |
-  txm words ─┬─ rate 10G ─────────── [FIFO 8 x 73] ─► xgmii_tx: hold, idle, underrun ─► XGMII
-   + rate    ├─ rate 1G ─► gearbox ─ [FIFO 8 x 10] ─► byte_tx:  hold, idle, underrun ─► GMII
-   tag       └─ rate 100M► gearbox ─ [FIFO 8 x 10] ─► byte_tx (nibbles)              ─► MII
+  txm words ─┬─ rate 10G ─ gate ─────────── [FIFO 8 x 73] ─► xgmii_tx: hold, idle, underrun ─► XGMII
+   + rate    ├─ rate 1G ── gate ─ gearbox ─ [FIFO 8 x 10] ─► byte_tx:  hold, idle, underrun ─► GMII
+   tag       └─ rate 100M─ gate ─ gearbox ─ [FIFO 8 x 10] ─► byte_tx (nibbles)              ─► MII
   sch launch Gray[3] ──────────────────────────── km_sync_gray ─► each tx adapter
+  gate skip Gray, flush req ───────────── km_sync_gray, km_rst_sync ─► each tx adapter
+  gate flush ack ◄─ 2ff ◄─────────────────────────────────── flush level per tx adapter
   underrun event ◄─ 2ff ◄──────────────────────────────── toggle per tx adapter
+  dead[6] ◄─ clk_mon ◄─ 2ff ◄─────────────────────── clock toggle per PHY clock
                                                   |
   rxm words ◄─ rx mux ◄──────────── [FIFO 8 x 72] ◄─ xgmii_rx (every word)   ◄─ XGMII
-   + rate     (host   ◄─ gearbox ◄─ [FIFO 8 x 10] ◄─ gmii_rx: SFD, bytes, END ◄─ GMII
-   + sfd       rate)  ◄─ gearbox ◄─ [FIFO 8 x 10] ◄─ mii_rx:  SFD, bytes, END ◄─ MII
+   + rate     (rate,  ◄─ gearbox ◄─ [FIFO 8 x 10] ◄─ gmii_rx: SFD, bytes, END ◄─ GMII
+   + sfd       trans- ◄─ gearbox ◄─ [FIFO 8 x 10] ◄─ mii_rx:  SFD, bytes, END ◄─ MII
+               ition, hold ─► FIFO read / gearbox)
   phy_rxm_sfd_o ◄─ rx mux ◄─ 2ff ◄────────────────────────── SFD toggle per rx adapter
 
-Every crossing is a ``km_async_fifo``, ``km_sync_gray`` or ``km_sync_2ff``. Each PHY clock gets
-its reset from a ``km_rst_sync`` on ``rst_async_n``.
+Every crossing is a ``km_async_fifo``, ``km_sync_gray``, ``km_sync_2ff`` or ``km_rst_sync``.
+Each PHY clock gets its reset from a ``km_rst_sync`` on ``rst_async_n``; a transmit adapter's flush
+request crosses through one too, so it asserts without a PHY clock.
 
 FIFOs
 -----
@@ -36,7 +42,9 @@ GMII rx     gmii_rx → core       {kind, data}, START/DATA/ERROR/END   8
 MII rx      mii_rx → core        {kind, data}                         8
 ==========  ===================  ===================================  =======
 
-Receive FIFOs are read every core cycle and never fill (asserted). ``phy_sch_fill_o`` is the
+Receive FIFOs are read every core cycle except while a start word waits its turn at the mux;
+it waits only while the read-side fill is below ``RX_WAIT_FILL_MAX`` = 4, so they never fill
+(asserted). ``phy_sch_fill_o`` is the
 write-side fill of the adapter of the current tag, registered: XGMII words (0-8), GMII/MII
 (gearbox bytes + FIFO bytes) >> 3 (0-2), saturating at ``FIFO_FILL_W``.
 
@@ -94,13 +102,76 @@ last                       remaining bytes, /T/ 0xFD (c) after the last byte, id
 A byte received with rx_er (MII: either nibble) is /E/ 0xFE (c) in its lane. If the last byte
 fills lane 7, /T/ is on lane 0 of a word of its own.
 
-Rate mux: the adapter of ``host_phy_rate_i`` is forwarded. Per adapter the mux counts SFD
-pulses minus start words and tracks /S/.../T/; it switches only in a cycle after which both the
-old and the new adapter are between frames with the count at zero, so every forwarded start
-word has exactly one forwarded SFD pulse, in frame order (asserted). Frames of other adapters
-are dropped; their FIFOs keep draining. A frame that lasts more than twice the longest frame at
-its rate (a link lost after /S/, rx_dv stuck high) is taken as ended, so a rate change cannot
-hang; a forwarded frame cut this way has no /T/.
+Rate mux: forwards whole frames, one at a time, from the *open* adapters, each frame with its
+own adapter's rate tag (so km_rx_mac stamps it with that adapter's constants):
+
+==========================  ======================================================
+open                        when
+==========================  ======================================================
+adapter of the port rate    always
+adapter of the old rate     while ``host_phy_transition_i`` (TRANSITION after a swap)
+==========================  ======================================================
+
+The first start word of an open adapter takes the output; its frame goes out whole, to its /T/.
+A start word of the other open adapter meanwhile waits at the head of its FIFO (XGMII) or in
+its gearbox output (GMII/MII); if it would wait past ``RX_WAIT_FILL_MAX`` it is dropped. Words
+outside a taken frame (idles, frames of closed adapters) are dropped; every FIFO keeps draining.
+
+SFD pulses of open adapters go out as they come (two in one cycle: one a cycle later, 2 ns on
+the stamp). Per adapter the mux counts pulses minus start words; an adapter opens or closes
+only while that count is zero and it holds no frame, so every forwarded start word has exactly
+one forwarded SFD pulse, in frame order (asserted). A start word dropped after its pulse went
+out is replaced, when the output is free, by a start word and an error end (below), so the
+MAC's stamp queue stays in step; a start word dropped before its pulse has that pulse
+swallowed.
+
+A frame that outlasts twice the longest frame at its rate (rx_dv stuck high) is ended with an
+error end, so the mux cannot hang. The error end word is /E/ on lane 0, /T/ on lane 1; km_rx_mac
+counts the frame as ``phy_err``.
+
+Stopped PHY clocks
+------------------
+
+Each of the six PHY clocks has a ``km_phy_clk_mon``: a flop toggling on every PHY edge, a
+``km_sync_2ff`` into clk_core and a counter of core cycles since the last toggle edge. The
+clock is *dead* after ``CLK_DEAD_NS`` = 256 ns (128 core cycles) without an edge: 6.4 periods of
+the slowest clock (MII, 40 ns), under a 64-byte frame at 1 Gbit/s (672 ns). A dead clock acts
+only where it is used, so an absent clock of an unused adapter costs nothing.
+
+Transmit, per adapter, ``km_phy_tx_gate`` between the routing and the FIFO (or gearbox):
+
+==========  ===============================================  =================================
+state       words from the MAC                               next
+==========  ===============================================  =================================
+LIVE        pass                                             DEAD: dead while offered a word
+                                                             or holding words
+DEAD        accepted and dropped (the frame in progress and  FLUSH: clock back
+            later ones); PHY side flushing
+FLUSH       rest of a cut frame dropped; a new frame waits   RESUME: PHY side has flushed and
+                                                             the FIFO is empty
+RESUME      as FLUSH; flush request released                 LIVE: PHY side out of flush
+==========  ===============================================  =================================
+
+The flush request crosses through ``km_rst_sync`` (asynchronous assert), so the first PHY edge
+after the clock returns already sees it: the adapter sends /E/ /T/ (TX_ER) if a frame was on
+the line, pops the FIFO unsent and sends idle. A word the FIFO (or gearbox) had not taken at the
+stop stays offered, so valid never drops; it and the gearbox drain into that flush. The gate
+resets into FLUSH, so every adapter passes the handshake once after reset. With a stopped clock
+the MAC never stalls before eop and the tag can move to another adapter at the next frame.
+
+Launch counts: a held frame dropped by the gate steps the gate's skip count, Gray-coded into
+the PHY clock; one flushed by the adapter counts as taken. The adapter releases a held frame while launches minus (taken + skipped) is positive;
+the difference is asserted within −4 (a dropped frame's launch still to come) and +2.
+
+Receive: when an open adapter's clock dies, the frame it is forwarding is ended with the
+error end (counted ``phy_err`` by km_rx_mac) and the mux is free for the other adapters; a
+start word waiting on it is dropped; pulses and start words it still owes are settled (a
+missing pulse is sent, a pulse without its start word gets a start word and an error end), and
+its late events are swallowed once the clock returns. Words arriving after the return are
+dropped up to the next start word.
+
+Frames dropped at a stopped transmit clock are not counted: no ``km_port_evt_t`` field means
+this (``underrun`` is an empty FIFO inside a frame).
 
 SFD mark and latencies
 ----------------------

@@ -1,4 +1,6 @@
 rtl/phy/km_phy_pkg.sv
+rtl/phy/km_phy_clk_mon.sv
+rtl/phy/km_phy_tx_gate.sv
 rtl/phy/km_phy_xgmii_tx.sv
 rtl/phy/km_phy_byte_tx.sv
 rtl/phy/km_phy_tx_gearbox.sv

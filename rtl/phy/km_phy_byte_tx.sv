@@ -14,6 +14,11 @@ module km_phy_byte_tx
     input  km_phy_tx_byte_t                fifo_rdata_i,
     // launch count of this adapter (Gray, clk_core)
     input  logic            [LAUNCH_W-1:0] launch_gray_i,
+    // held frames the core side discarded (Gray, clk_core)
+    input  logic            [LAUNCH_W-1:0] skip_gray_i,
+    // flush request from the core side (registered there); asserts without a clock
+    input  logic                           flush_req_n_i,
+    output logic                           flush_o,
     output logic                           underrun_tgl_o,
     output logic            [  LINE_W-1:0] txd_o,
     output logic                           tx_en_o,
@@ -40,6 +45,13 @@ module km_phy_byte_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [LAUNCH_W-1:0] launch_cnt_sync;
   logic         [LAUNCH_W-1:0] launched_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [LAUNCH_W-1:0] skip_gray_sync;  // only the binary count is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [LAUNCH_W-1:0] skip_cnt_sync;
+  logic         [LAUNCH_W-1:0] launch_ahead;
+  logic                        flush_n;
+  logic                        flush;
   logic                        launch_take;
   logic                        released;
   logic                        head_start;
@@ -65,6 +77,25 @@ module km_phy_byte_tx
       .bin_o (launch_cnt_sync)
   );
 
+  km_sync_gray #(
+      .WIDTH(LAUNCH_W)
+  ) u_skip_sync (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .gray_i(skip_gray_i),
+      .gray_o(skip_gray_sync),
+      .bin_o (skip_cnt_sync)
+  );
+
+  // asynchronous assert: the first edge after a stopped clock returns already sees the flush
+  km_rst_sync u_flush_sync (
+      .clk        (clk),
+      .rst_async_n(flush_req_n_i),
+      .rst_sync_n (flush_n)
+  );
+
+  assign flush = !flush_n;
+
   // A byte slot starts every BEATS line cycles. An idle slot that takes nothing from the FIFO
   // outside a frame lasts one line cycle, so a released held byte leaves on the next edge (MII
   // launch jitter one line cycle, not two); idle bytes taken from the FIFO keep full length.
@@ -79,10 +110,13 @@ module km_phy_byte_tx
     end
   end
 
-  assign released   = launch_cnt_sync != launched_q;
-  assign head_start = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_START);
-  assign head_term  = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_TERM);
-  assign head_idle  = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_IDLE);
+  // Launches issued minus held frames sent, flushed or discarded; negative while a discarded
+  // frame's launch is still to come.
+  assign launch_ahead = launch_cnt_sync - launched_q - skip_cnt_sync;
+  assign released     = !launch_ahead[LAUNCH_W-1] && (launch_ahead != '0);
+  assign head_start   = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_START);
+  assign head_term    = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_TERM);
+  assign head_idle    = km_phy_is_ctrl(fifo_rdata_i.ctrl, fifo_rdata_i.data, XGMII_IDLE);
 
   always_comb begin
     state_nxt   = state_q;
@@ -90,49 +124,60 @@ module km_phy_byte_tx
     launch_take = 1'b0;
     underrun    = 1'b0;
     line_nxt    = LINE_IDLE;
-    unique case (state_q)
-      ST_GAP, ST_FRAME: begin
-        if (!fifo_rvalid_i) begin
-          if (state_q == ST_FRAME) begin
-            underrun  = 1'b1;
-            line_nxt  = '{en: 1'b1, er: 1'b1, data: 8'h00};
-            state_nxt = ST_DISCARD;
-          end
-        end else if (!(fifo_rdata_i.hold && !released)) begin
-          pop         = 1'b1;
-          launch_take = fifo_rdata_i.hold;
-          if (head_start) begin
-            line_nxt  = '{en: 1'b1, er: 1'b0, data: ETH_PREAMBLE};
-            state_nxt = ST_FRAME;
-          end else if (head_term) begin
-            state_nxt = ST_GAP;
-          end else if (state_q == ST_FRAME) begin
-            if (!fifo_rdata_i.ctrl) begin
-              line_nxt = '{en: 1'b1, er: 1'b0, data: fifo_rdata_i.data};
-            end else if (!head_idle) begin
-              // /E/, or an unknown control character inside a frame
-              line_nxt = '{en: 1'b1, er: 1'b1, data: 8'h00};
-            end
-          end
-        end
+    if (flush) begin
+      // empty the FIFO unsent; a frame cut by a stopped clock ends with TX_ER
+      pop         = fifo_rvalid_i;
+      launch_take = fifo_rvalid_i && fifo_rdata_i.hold;
+      state_nxt   = ST_GAP;
+      if (state_q == ST_FRAME) begin
+        line_nxt = '{en: 1'b1, er: 1'b1, data: 8'h00};
       end
-      ST_DISCARD: begin
-        if (fifo_rvalid_i) begin
-          if (head_start) begin
-            state_nxt = ST_GAP;  // /T/ never came: the next frame is sent normally
-          end else begin
-            pop = 1'b1;
-            if (head_term) begin
+    end else begin
+      unique case (state_q)
+        ST_GAP, ST_FRAME: begin
+          if (!fifo_rvalid_i) begin
+            if (state_q == ST_FRAME) begin
+              underrun  = 1'b1;
+              line_nxt  = '{en: 1'b1, er: 1'b1, data: 8'h00};
+              state_nxt = ST_DISCARD;
+            end
+          end else if (!(fifo_rdata_i.hold && !released)) begin
+            pop         = 1'b1;
+            launch_take = fifo_rdata_i.hold;
+            if (head_start) begin
+              line_nxt  = '{en: 1'b1, er: 1'b0, data: ETH_PREAMBLE};
+              state_nxt = ST_FRAME;
+            end else if (head_term) begin
               state_nxt = ST_GAP;
+            end else if (state_q == ST_FRAME) begin
+              if (!fifo_rdata_i.ctrl) begin
+                line_nxt = '{en: 1'b1, er: 1'b0, data: fifo_rdata_i.data};
+              end else if (!head_idle) begin
+                // /E/, or an unknown control character inside a frame
+                line_nxt = '{en: 1'b1, er: 1'b1, data: 8'h00};
+              end
             end
           end
         end
-      end
-      default: state_nxt = ST_GAP;
-    endcase
+        ST_DISCARD: begin
+          if (fifo_rvalid_i) begin
+            if (head_start) begin
+              state_nxt = ST_GAP;  // /T/ never came: the next frame is sent normally
+            end else begin
+              pop = 1'b1;
+              if (head_term) begin
+                state_nxt = ST_GAP;
+              end
+            end
+          end
+        end
+        default: state_nxt = ST_GAP;
+      endcase
+    end
   end
 
   assign fifo_rready_o = pop && slot;
+  assign flush_o       = flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

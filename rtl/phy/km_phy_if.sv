@@ -1,5 +1,5 @@
 // PHY interface of one channel: XGMII, GMII and MII adapters with their clock crossings, rate
-// mux, launch hold and SFD mark.
+// mux, launch hold, SFD mark and stopped-clock handling.
 module km_phy_if
   import km_pkg::*;
 #(
@@ -11,6 +11,7 @@ module km_phy_if
     input logic rst_n,
     input logic rst_async_n,  // raw reset for the PHY-clock synchronizers
     input km_rate_e host_phy_rate_i,
+    input logic host_phy_transition_i,  // TRANSITION after a swap: the old receive adapter stays
     // transmit, core side
     input logic txm_phy_vld_i,
     output logic phy_txm_rdy_o,
@@ -108,30 +109,92 @@ module km_phy_if
       .rst_sync_n (mii_rx_rst_n)
   );
 
+  // ---------------------------------------------------------------- stopped PHY clocks
+  logic [NUM_ADAPTER-1:0] tx_dead;
+  logic [NUM_ADAPTER-1:0] rx_dead;
+
+  km_phy_clk_mon u_xgmii_tx_mon (
+      .phy_clk  (xgmii_tx_clk_i),
+      .phy_rst_n(xgmii_tx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (tx_dead[ADP_XGMII])
+  );
+
+  km_phy_clk_mon u_gmii_tx_mon (
+      .phy_clk  (gmii_tx_clk_i),
+      .phy_rst_n(gmii_tx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (tx_dead[ADP_GMII])
+  );
+
+  km_phy_clk_mon u_mii_tx_mon (
+      .phy_clk  (mii_tx_clk_i),
+      .phy_rst_n(mii_tx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (tx_dead[ADP_MII])
+  );
+
+  km_phy_clk_mon u_xgmii_rx_mon (
+      .phy_clk  (xgmii_rx_clk_i),
+      .phy_rst_n(xgmii_rx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (rx_dead[ADP_XGMII])
+  );
+
+  km_phy_clk_mon u_gmii_rx_mon (
+      .phy_clk  (gmii_rx_clk_i),
+      .phy_rst_n(gmii_rx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (rx_dead[ADP_GMII])
+  );
+
+  km_phy_clk_mon u_mii_rx_mon (
+      .phy_clk  (mii_rx_clk_i),
+      .phy_rst_n(mii_rx_rst_n),
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dead_o   (rx_dead[ADP_MII])
+  );
+
   // ---------------------------------------------------------------- transmit: rate routing
   // Each word goes to the adapter of its rate tag; an adapter left behind drains its own FIFO.
-  logic tx_to_xgmii;
-  logic tx_to_gmii;
-  logic tx_to_mii;
-  logic xgmii_tx_wvalid;
-  logic gmii_gbx_in_vld;
-  logic mii_gbx_in_vld;
-  logic xgmii_tx_wready;
-  logic gmii_gbx_in_rdy;
-  logic mii_gbx_in_rdy;
+  // A stopped adapter's gate drops its frames and flushes it when the clock returns.
+  logic                                 tx_to_xgmii;
+  logic                                 tx_to_gmii;
+  logic                                 tx_to_mii;
+  logic                                 xgmii_gate_in_vld;
+  logic                                 gmii_gate_in_vld;
+  logic                                 mii_gate_in_vld;
+  logic                                 xgmii_gate_in_rdy;
+  logic                                 gmii_gate_in_rdy;
+  logic                                 mii_gate_in_rdy;
+  logic                                 xgmii_tx_wvalid;
+  logic                                 gmii_gbx_in_vld;
+  logic                                 mii_gbx_in_vld;
+  logic                                 xgmii_tx_wready;
+  logic                                 gmii_gbx_in_rdy;
+  logic                                 mii_gbx_in_rdy;
+  logic [NUM_ADAPTER-1:0]               tx_flush_req_n;
+  logic [NUM_ADAPTER-1:0]               tx_flush_ack;
+  logic [NUM_ADAPTER-1:0][LAUNCH_W-1:0] tx_skip_gray;
 
   assign tx_to_xgmii = (txm_phy_rate_i == KM_RATE_10G);
   assign tx_to_gmii = (txm_phy_rate_i == KM_RATE_1G);
   assign tx_to_mii = (txm_phy_rate_i == KM_RATE_100M);
-  assign xgmii_tx_wvalid = txm_phy_vld_i && tx_to_xgmii;
-  assign gmii_gbx_in_vld = txm_phy_vld_i && tx_to_gmii;
-  assign mii_gbx_in_vld = txm_phy_vld_i && tx_to_mii;
+  assign xgmii_gate_in_vld = txm_phy_vld_i && tx_to_xgmii;
+  assign gmii_gate_in_vld = txm_phy_vld_i && tx_to_gmii;
+  assign mii_gate_in_vld = txm_phy_vld_i && tx_to_mii;
 
   always_comb begin
     unique case (txm_phy_rate_i)
-      KM_RATE_10G:  phy_txm_rdy_o = xgmii_tx_wready;
-      KM_RATE_1G:   phy_txm_rdy_o = gmii_gbx_in_rdy;
-      KM_RATE_100M: phy_txm_rdy_o = mii_gbx_in_rdy;
+      KM_RATE_10G:  phy_txm_rdy_o = xgmii_gate_in_rdy;
+      KM_RATE_1G:   phy_txm_rdy_o = gmii_gate_in_rdy;
+      KM_RATE_100M: phy_txm_rdy_o = mii_gate_in_rdy;
       default:      phy_txm_rdy_o = 1'b0;
     endcase
   end
@@ -147,6 +210,24 @@ module km_phy_if
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [   NUM_ADAPTER-1:0] underrun_tgl;
 
+  km_xgmii_t                      xgmii_tx_wdata;
+
+  km_phy_tx_gate u_xgmii_tx_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dead_i       (tx_dead[ADP_XGMII]),
+      .in_vld_i     (xgmii_gate_in_vld),
+      .in_rdy_o     (xgmii_gate_in_rdy),
+      .in_word_i    (txm_phy_xgmii_i),
+      .out_vld_o    (xgmii_tx_wvalid),
+      .out_rdy_i    (xgmii_tx_wready),
+      .fifo_empty_i (xgmii_tx_wfill == '0),
+      .out_word_o   (xgmii_tx_wdata),
+      .flush_req_n_o(tx_flush_req_n[ADP_XGMII]),
+      .flush_ack_i  (tx_flush_ack[ADP_XGMII]),
+      .skip_gray_o  (tx_skip_gray[ADP_XGMII])
+  );
+
   km_async_fifo #(
       .WIDTH     ($bits(km_xgmii_t)),
       .DEPTH_LOG2(TX_XGMII_FIFO_LOG2)
@@ -155,7 +236,7 @@ module km_phy_if
       .wrst_n(rst_n),
       .wvalid(xgmii_tx_wvalid),
       .wready(xgmii_tx_wready),
-      .wdata (txm_phy_xgmii_i),
+      .wdata (xgmii_tx_wdata),
       .wfill (xgmii_tx_wfill),
       .rclk  (xgmii_tx_clk_i),
       .rrst_n(xgmii_tx_rst_n),
@@ -172,6 +253,9 @@ module km_phy_if
       .fifo_rready_o (xgmii_tx_rready),
       .fifo_rdata_i  (xgmii_tx_rdata),
       .launch_gray_i (sch_phy_launch_gray_i[ADP_XGMII]),
+      .skip_gray_i   (tx_skip_gray[ADP_XGMII]),
+      .flush_req_n_i (tx_flush_req_n[ADP_XGMII]),
+      .flush_o       (tx_flush_ack[ADP_XGMII]),
       .underrun_tgl_o(underrun_tgl[ADP_XGMII]),
       .txd_o         (xgmii_txd_o),
       .txc_o         (xgmii_txc_o)
@@ -191,12 +275,30 @@ module km_phy_if
   logic            [TX_BYTE_CNT_W-1:0] gmii_tx_rfill;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  km_xgmii_t                           gmii_gbx_in_word;
+
+  km_phy_tx_gate u_gmii_tx_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dead_i       (tx_dead[ADP_GMII]),
+      .in_vld_i     (gmii_gate_in_vld),
+      .in_rdy_o     (gmii_gate_in_rdy),
+      .in_word_i    (txm_phy_xgmii_i),
+      .out_vld_o    (gmii_gbx_in_vld),
+      .out_rdy_i    (gmii_gbx_in_rdy),
+      .fifo_empty_i (gmii_gbx_bytes == '0 && gmii_tx_wfill == '0),
+      .out_word_o   (gmii_gbx_in_word),
+      .flush_req_n_o(tx_flush_req_n[ADP_GMII]),
+      .flush_ack_i  (tx_flush_ack[ADP_GMII]),
+      .skip_gray_o  (tx_skip_gray[ADP_GMII])
+  );
+
   km_phy_tx_gearbox u_gmii_tx_gearbox (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_vld_i  (gmii_gbx_in_vld),
       .in_rdy_o  (gmii_gbx_in_rdy),
-      .in_word_i (txm_phy_xgmii_i),
+      .in_word_i (gmii_gbx_in_word),
       .out_vld_o (gmii_gbx_out_vld),
       .out_rdy_i (gmii_tx_wready),
       .out_byte_o(gmii_gbx_out_byte),
@@ -230,6 +332,9 @@ module km_phy_if
       .fifo_rready_o (gmii_tx_rready),
       .fifo_rdata_i  (gmii_tx_rdata),
       .launch_gray_i (sch_phy_launch_gray_i[ADP_GMII]),
+      .skip_gray_i   (tx_skip_gray[ADP_GMII]),
+      .flush_req_n_i (tx_flush_req_n[ADP_GMII]),
+      .flush_o       (tx_flush_ack[ADP_GMII]),
       .underrun_tgl_o(underrun_tgl[ADP_GMII]),
       .txd_o         (gmii_txd_o),
       .tx_en_o       (gmii_tx_en_o),
@@ -250,12 +355,30 @@ module km_phy_if
   logic            [TX_BYTE_CNT_W-1:0] mii_tx_rfill;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  km_xgmii_t                           mii_gbx_in_word;
+
+  km_phy_tx_gate u_mii_tx_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dead_i       (tx_dead[ADP_MII]),
+      .in_vld_i     (mii_gate_in_vld),
+      .in_rdy_o     (mii_gate_in_rdy),
+      .in_word_i    (txm_phy_xgmii_i),
+      .out_vld_o    (mii_gbx_in_vld),
+      .out_rdy_i    (mii_gbx_in_rdy),
+      .fifo_empty_i (mii_gbx_bytes == '0 && mii_tx_wfill == '0),
+      .out_word_o   (mii_gbx_in_word),
+      .flush_req_n_o(tx_flush_req_n[ADP_MII]),
+      .flush_ack_i  (tx_flush_ack[ADP_MII]),
+      .skip_gray_o  (tx_skip_gray[ADP_MII])
+  );
+
   km_phy_tx_gearbox u_mii_tx_gearbox (
       .clk       (clk),
       .rst_n     (rst_n),
       .in_vld_i  (mii_gbx_in_vld),
       .in_rdy_o  (mii_gbx_in_rdy),
-      .in_word_i (txm_phy_xgmii_i),
+      .in_word_i (mii_gbx_in_word),
       .out_vld_o (mii_gbx_out_vld),
       .out_rdy_i (mii_tx_wready),
       .out_byte_o(mii_gbx_out_byte),
@@ -289,6 +412,9 @@ module km_phy_if
       .fifo_rready_o (mii_tx_rready),
       .fifo_rdata_i  (mii_tx_rdata),
       .launch_gray_i (sch_phy_launch_gray_i[ADP_MII]),
+      .skip_gray_i   (tx_skip_gray[ADP_MII]),
+      .flush_req_n_i (tx_flush_req_n[ADP_MII]),
+      .flush_o       (tx_flush_ack[ADP_MII]),
       .underrun_tgl_o(underrun_tgl[ADP_MII]),
       .txd_o         (mii_txd_o),
       .tx_en_o       (mii_tx_en_o),
@@ -383,6 +509,7 @@ module km_phy_if
   end
 
   // ---------------------------------------------------------------- receive: XGMII
+  logic [   NUM_ADAPTER-1:0] rx_hold;  // the mux keeps a start word waiting its turn
   logic                      xgmii_rx_wvalid;
   logic                      xgmii_rx_wready;
   logic [       XGMII_W-1:0] xgmii_rx_wdata;
@@ -392,10 +519,7 @@ module km_phy_if
   /* verilator lint_on UNUSEDSIGNAL */
   logic                      xgmii_rx_rvalid;
   logic [       XGMII_W-1:0] xgmii_rx_rdata;
-  // receive FIFOs are drained every core cycle: fills are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RX_XGMII_CNT_W-1:0] xgmii_rx_rfill;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [   NUM_ADAPTER-1:0] sfd_tgl;
 
   km_phy_xgmii_rx u_xgmii_rx (
@@ -408,7 +532,8 @@ module km_phy_if
       .sfd_tgl_o    (sfd_tgl[ADP_XGMII])
   );
 
-  // the core reads a word every cycle, far above 156.25 MHz: no word is ever dropped
+  // the core reads a word every cycle, far above 156.25 MHz; a start word waits only while the
+  // fill stays under RX_WAIT_FILL_MAX, so no word is ever dropped
   km_async_fifo #(
       .WIDTH     (XGMII_W),
       .DEPTH_LOG2(RX_XGMII_FIFO_LOG2)
@@ -422,7 +547,7 @@ module km_phy_if
       .rclk  (clk),
       .rrst_n(rst_n),
       .rvalid(xgmii_rx_rvalid),
-      .rready(1'b1),
+      .rready(!rx_hold[ADP_XGMII]),
       .rdata (xgmii_rx_rdata),
       .rfill (xgmii_rx_rfill)
   );
@@ -437,10 +562,8 @@ module km_phy_if
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                gmii_rx_rvalid;
   km_phy_rx_byte_t                     gmii_rx_rdata;
-  // receive FIFOs are drained every core cycle: fills are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [RX_BYTE_CNT_W-1:0] gmii_rx_rfill;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                gmii_rx_rready;
 
   km_phy_gmii_rx u_gmii_rx (
       .clk          (gmii_rx_clk_i),
@@ -466,7 +589,7 @@ module km_phy_if
       .rclk  (clk),
       .rrst_n(rst_n),
       .rvalid(gmii_rx_rvalid),
-      .rready(1'b1),
+      .rready(gmii_rx_rready),
       .rdata (gmii_rx_rdata),
       .rfill (gmii_rx_rfill)
   );
@@ -481,10 +604,8 @@ module km_phy_if
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                mii_rx_rvalid;
   km_phy_rx_byte_t                     mii_rx_rdata;
-  // receive FIFOs are drained every core cycle: fills are not needed
-  /* verilator lint_off UNUSEDSIGNAL */
   logic            [RX_BYTE_CNT_W-1:0] mii_rx_rfill;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                mii_rx_rready;
 
   km_phy_mii_rx u_mii_rx (
       .clk          (mii_rx_clk_i),
@@ -510,7 +631,7 @@ module km_phy_if
       .rclk  (clk),
       .rrst_n(rst_n),
       .rvalid(mii_rx_rvalid),
-      .rready(1'b1),
+      .rready(mii_rx_rready),
       .rdata (mii_rx_rdata),
       .rfill (mii_rx_rfill)
   );
@@ -524,8 +645,10 @@ module km_phy_if
       .clk       (clk),
       .rst_n     (rst_n),
       .in_vld_i  (gmii_rx_rvalid),
+      .in_rdy_o  (gmii_rx_rready),
       .in_byte_i (gmii_rx_rdata),
       .out_vld_o (rx_vld[ADP_GMII]),
+      .out_hold_i(rx_hold[ADP_GMII]),
       .out_word_o(rx_word[ADP_GMII])
   );
 
@@ -533,8 +656,10 @@ module km_phy_if
       .clk       (clk),
       .rst_n     (rst_n),
       .in_vld_i  (mii_rx_rvalid),
+      .in_rdy_o  (mii_rx_rready),
       .in_byte_i (mii_rx_rdata),
       .out_vld_o (rx_vld[ADP_MII]),
+      .out_hold_i(rx_hold[ADP_MII]),
       .out_word_o(rx_word[ADP_MII])
   );
 
@@ -555,17 +680,27 @@ module km_phy_if
     );
   end
 
+  logic [NUM_ADAPTER-1:0] rx_wait_full;
+
+  assign rx_wait_full[ADP_XGMII] = int'(xgmii_rx_rfill) >= RX_WAIT_FILL_MAX;
+  assign rx_wait_full[ADP_GMII]  = int'(gmii_rx_rfill) >= RX_WAIT_FILL_MAX;
+  assign rx_wait_full[ADP_MII]   = int'(mii_rx_rfill) >= RX_WAIT_FILL_MAX;
+
   km_phy_rx_mux u_rx_mux (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rate_i   (host_phy_rate_i),
-      .vld_i    (rx_vld),
-      .word_i   (rx_word),
-      .sfd_tgl_i(sfd_tgl_sync),
-      .vld_o    (phy_rxm_vld_o),
-      .word_o   (phy_rxm_xgmii_o),
-      .rate_o   (phy_rxm_rate_o),
-      .sfd_o    (phy_rxm_sfd_o)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rate_i      (host_phy_rate_i),
+      .transition_i(host_phy_transition_i),
+      .vld_i       (rx_vld),
+      .hold_o      (rx_hold),
+      .word_i      (rx_word),
+      .sfd_tgl_i   (sfd_tgl_sync),
+      .dead_i      (rx_dead),
+      .wait_full_i (rx_wait_full),
+      .vld_o       (phy_rxm_vld_o),
+      .word_o      (phy_rxm_xgmii_o),
+      .rate_o      (phy_rxm_rate_o),
+      .sfd_o       (phy_rxm_sfd_o)
   );
 
 endmodule

@@ -120,10 +120,11 @@ module km_phy_if_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sfd_bal_q <= BAL_W'(BAL_MAX) && sfd_bal_q >= -BAL_W'(BAL_MAX));
 
-  // every frame of the old adapter got its pulse before the mux moved on
+  // every frame of the old adapter got its pulse before a frame of another one starts (the new
+  // frame's own pulse may already be out)
   a_sfd_balanced_at_switch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $changed(phy_rxm_rate_o) |-> sfd_bal_q == '0);
+    rx_start && phy_rxm_rate_o != $past(phy_rxm_rate_o) |-> sfd_bal_q inside {'0, BAL_W'(1)});
   // verilog_format: on
   /* verilator lint_on SYNCASYNCNET */
 

@@ -18,6 +18,18 @@ package km_phy_pkg;
   // Held frames outstanding at a PHY adapter: one can sit in the FIFO (8 entries < one minimum
   // frame plus IFG) and one launch may arrive before its frame does.
   localparam int LAUNCH_AHEAD_MAX = 2;
+  // A held frame discarded before its launch arrives leaves the count behind by at most the
+  // scheduler's launch queue.
+  localparam int LAUNCH_BEHIND_MAX = 4;
+
+  // Stopped PHY clock: no edge for CLK_DEAD_NS, 6.4 MII periods, under a 64-byte frame at 1G.
+  localparam int CORE_PERIOD_NS = 2;
+  localparam int CLK_DEAD_NS = 256;
+  localparam int CLK_DEAD_CYCLES = CLK_DEAD_NS / CORE_PERIOD_NS;
+
+  // A start word waiting behind another adapter's frame is dropped at this receive FIFO fill
+  // (read-side view), so the FIFO never fills.
+  localparam int RX_WAIT_FILL_MAX = 4;
 
   // One transmit byte: an XGMII lane plus the launch hold of its word (lane 0 only)
   typedef struct packed {

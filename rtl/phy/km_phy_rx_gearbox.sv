@@ -6,9 +6,11 @@ module km_phy_rx_gearbox
 (
     input  logic            clk,
     input  logic            rst_n,
-    input  logic            in_vld_i,   // one entry per cycle, never backpressured
+    input  logic            in_vld_i,    // FIFO head, first-word fall-through
+    output logic            in_rdy_o,
     input  km_phy_rx_byte_t in_byte_i,
     output logic            out_vld_o,
+    input  logic            out_hold_i,  // keep the output word and take no entry
     output km_xgmii_t       out_word_o
 );
 
@@ -26,6 +28,7 @@ module km_phy_rx_gearbox
   logic      [       7:0] put_c;
   logic      [      63:0] end_d;  // closing word: /T/ in lane_q, idles above
   logic      [       7:0] end_c;
+  logic                   in_take;
   logic                   is_start;
   logic                   is_byte;
   logic                   is_end;
@@ -35,10 +38,12 @@ module km_phy_rx_gearbox
   logic                   out_vld_q;
   km_xgmii_t              out_word_q;
 
-  assign is_start = in_vld_i && (in_byte_i.kind == KM_RXB_START);
-  assign is_byte  = in_vld_i && in_frame_q
+  assign in_rdy_o = !out_hold_i;
+  assign in_take = in_vld_i && !out_hold_i;
+  assign is_start = in_take && (in_byte_i.kind == KM_RXB_START);
+  assign is_byte  = in_take && in_frame_q
                  && (in_byte_i.kind == KM_RXB_DATA || in_byte_i.kind == KM_RXB_ERROR);
-  assign is_end = in_vld_i && in_frame_q && (in_byte_i.kind == KM_RXB_END);
+  assign is_end = in_take && in_frame_q && (in_byte_i.kind == KM_RXB_END);
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -109,14 +114,14 @@ module km_phy_rx_gearbox
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_vld_q <= 1'b0;
-    end else begin
+    end else if (!out_hold_i) begin
       out_vld_q <= out_vld_nxt;
     end
   end
 
   // datapath: qualified by out_vld_q
   always_ff @(posedge clk) begin
-    if (out_vld_nxt) begin
+    if (out_vld_nxt && !out_hold_i) begin
       out_word_q <= out_word_nxt;
     end
   end

@@ -12,6 +12,11 @@ module km_phy_xgmii_tx
     input  km_xgmii_t                fifo_rdata_i,
     // launch count of this adapter (Gray, clk_core)
     input  logic      [LAUNCH_W-1:0] launch_gray_i,
+    // held frames the core side discarded (Gray, clk_core)
+    input  logic      [LAUNCH_W-1:0] skip_gray_i,
+    // flush request from the core side (registered there); asserts without a clock
+    input  logic                     flush_req_n_i,
+    output logic                     flush_o,
     output logic                     underrun_tgl_o,
     output logic      [        63:0] txd_o,
     output logic      [         7:0] txc_o
@@ -35,6 +40,13 @@ module km_phy_xgmii_tx
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [LAUNCH_W-1:0] launch_cnt_sync;
   logic      [LAUNCH_W-1:0] launched_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [LAUNCH_W-1:0] skip_gray_sync;  // only the binary count is used
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [LAUNCH_W-1:0] skip_cnt_sync;
+  logic      [LAUNCH_W-1:0] launch_ahead;
+  logic                     flush_n;
+  logic                     flush;
   logic                     launch_take;
   logic                     released;
   logic                     head_start;
@@ -57,10 +69,32 @@ module km_phy_xgmii_tx
       .bin_o (launch_cnt_sync)
   );
 
+  km_sync_gray #(
+      .WIDTH(LAUNCH_W)
+  ) u_skip_sync (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .gray_i(skip_gray_i),
+      .gray_o(skip_gray_sync),
+      .bin_o (skip_cnt_sync)
+  );
+
+  // asynchronous assert: the first edge after a stopped clock returns already sees the flush
+  km_rst_sync u_flush_sync (
+      .clk        (clk),
+      .rst_async_n(flush_req_n_i),
+      .rst_sync_n (flush_n)
+  );
+
+  assign flush        = !flush_n;
+
   // a held frame may go while the core has issued more launches than this adapter has used
-  assign released   = launch_cnt_sync != launched_q;
-  assign head_start = km_phy_has_start(fifo_rdata_i.c, fifo_rdata_i.d);
-  assign head_term  = km_phy_has_term(fifo_rdata_i.c, fifo_rdata_i.d);
+  // Launches issued minus held frames sent, flushed or discarded; negative while a discarded
+  // frame's launch is still to come.
+  assign launch_ahead = launch_cnt_sync - launched_q - skip_cnt_sync;
+  assign released     = !launch_ahead[LAUNCH_W-1] && (launch_ahead != '0);
+  assign head_start   = km_phy_has_start(fifo_rdata_i.c, fifo_rdata_i.d);
+  assign head_term    = km_phy_has_term(fifo_rdata_i.c, fifo_rdata_i.d);
 
   always_comb begin
     state_nxt   = state_q;
@@ -69,43 +103,54 @@ module km_phy_xgmii_tx
     underrun    = 1'b0;
     txd_nxt     = IDLE_D;
     txc_nxt     = ALL_CTRL;
-    unique case (state_q)
-      ST_GAP, ST_FRAME: begin
-        if (!fifo_rvalid_i) begin
-          if (state_q == ST_FRAME) begin
-            underrun  = 1'b1;
-            txd_nxt   = ERROR_D;
-            state_nxt = ST_DISCARD;
-          end
-        end else if (!(fifo_rdata_i.hold && !released)) begin
-          pop         = 1'b1;
-          launch_take = fifo_rdata_i.hold;
-          txd_nxt     = fifo_rdata_i.d;
-          txc_nxt     = fifo_rdata_i.c;
-          if (head_start) begin
-            state_nxt = ST_FRAME;
-          end else if (head_term) begin
-            state_nxt = ST_GAP;
-          end
-        end
+    if (flush) begin
+      // empty the FIFO unsent; a frame cut by a stopped clock ends with /E/ /T/
+      pop         = fifo_rvalid_i;
+      launch_take = fifo_rvalid_i && fifo_rdata_i.hold;
+      state_nxt   = ST_GAP;
+      if (state_q == ST_FRAME) begin
+        txd_nxt = ERROR_D;
       end
-      ST_DISCARD: begin
-        if (fifo_rvalid_i) begin
-          if (head_start) begin
-            state_nxt = ST_GAP;  // /T/ never came: the next frame is sent normally
-          end else begin
-            pop = 1'b1;
-            if (head_term) begin
+    end else begin
+      unique case (state_q)
+        ST_GAP, ST_FRAME: begin
+          if (!fifo_rvalid_i) begin
+            if (state_q == ST_FRAME) begin
+              underrun  = 1'b1;
+              txd_nxt   = ERROR_D;
+              state_nxt = ST_DISCARD;
+            end
+          end else if (!(fifo_rdata_i.hold && !released)) begin
+            pop         = 1'b1;
+            launch_take = fifo_rdata_i.hold;
+            txd_nxt     = fifo_rdata_i.d;
+            txc_nxt     = fifo_rdata_i.c;
+            if (head_start) begin
+              state_nxt = ST_FRAME;
+            end else if (head_term) begin
               state_nxt = ST_GAP;
             end
           end
         end
-      end
-      default: state_nxt = ST_GAP;
-    endcase
+        ST_DISCARD: begin
+          if (fifo_rvalid_i) begin
+            if (head_start) begin
+              state_nxt = ST_GAP;  // /T/ never came: the next frame is sent normally
+            end else begin
+              pop = 1'b1;
+              if (head_term) begin
+                state_nxt = ST_GAP;
+              end
+            end
+          end
+        end
+        default: state_nxt = ST_GAP;
+      endcase
+    end
   end
 
   assign fifo_rready_o = pop;
+  assign flush_o       = flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -559,6 +559,7 @@ module km_top
       .rst_n                (rst_core_n),
       .rst_async_n          (rst_n),
       .host_phy_rate_i      (host_all_rate[c]),
+      .host_phy_transition_i(host_all_bank.transition),
       .txm_phy_vld_i        (txm_phy_vld[c]),
       .phy_txm_rdy_o        (phy_txm_rdy[c]),
       .txm_phy_xgmii_i      (txm_phy_xgmii[c]),
