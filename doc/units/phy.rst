@@ -44,16 +44,17 @@ MII rx      mii_rx → core        {kind, data}                         8
 
 Receive FIFOs are read every core cycle except while a start word waits its turn at the mux;
 it waits only while the read-side fill is below ``RX_WAIT_FILL_MAX`` = 4, so they never fill
-(asserted). ``phy_sch_fill_o`` is the
-write-side fill of the adapter of the current tag, registered: XGMII words (0-8), GMII/MII
-(gearbox bytes + FIFO bytes) >> 3 (0-2), saturating at ``FIFO_FILL_W``.
+(asserted).
+
+``phy_sch_fill_o`` is the write-side fill of the adapter of the current tag, registered: XGMII
+words (0-8), GMII/MII (gearbox bytes + FIFO bytes) >> 3 (0-2), saturating at ``FIFO_FILL_W``.
 
 Transmit
 --------
 
 Each word goes to the adapter of its ``txm_phy_rate_i`` tag; ``phy_txm_rdy_o`` is that
-adapter's room. The tag changes only between frames (asserted); an adapter left behind drains
-its own FIFO.
+adapter's room, through its gate (below). The tag changes only between frames (asserted); an
+adapter left behind drains its own FIFO.
 
 The GMII/MII gearbox sends every lane of a word as a byte, lane 0 first, one per core cycle;
 idle lanes are kept, so the MAC's IFG is exact. Only lane 0 of a held word carries hold.
@@ -127,7 +128,7 @@ swallowed.
 
 A frame that outlasts twice the longest frame at its rate (rx_dv stuck high) is ended with an
 error end, so the mux cannot hang. The error end word is /E/ on lane 0, /T/ on lane 1; km_rx_mac
-counts the frame as ``phy_err``.
+counts the frame as ``phy_err`` (and ``fcs_err``, ``runt`` as they apply) and ingress drops it.
 
 Stopped PHY clocks
 ------------------
