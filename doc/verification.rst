@@ -720,28 +720,18 @@ events per VL against the drops. Arbitration: a channel may be taken while a low
 only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
 verdict worked out by hand that the model must agree with.
 
-=======================  ========  =============================================  ============
-test                     config    what                                           review
-=======================  ========  =============================================  ============
-unit_redundancy          bench,    1..127 ahead (127, 128, 254, across the wrap,  R2, T10,
-                         flight    from SN 0); SKEW_MAX edge to the ns; SN 0      S1, [idle
-                                   rule on its own deadline; fresh by tag, SN 0   VL expiry]
-                                   after a tag change; deliver-all with the
-                                   channel; BE; same-cycle ties (ch 0 wins, ch 1
-                                   without ch 0), different VLs in one cycle;
-                                   SN 250..255, 1..5 with a loss on one channel;
-                                   TRANSITION (deliver-all of either bank, the
-                                   smaller SKEW_MAX); 600 s of silence in 200 s
-                                   steps with a sweep pass after each: a late
-                                   copy and an SN-0 restart are delivered, their
-                                   next copies are not; 256 times (flight 16) a
-                                   frame 474 s after its deadline at a random
-                                   phase of the sweep, copies after it must drop;
-                                   8,000 random frames over 8 VLs with channel
-                                   latencies up to 20 us, losses, restarts, tag
-                                   changes, ingress fresh flags, host SKEW reads,
-                                   backpressure and a reset under traffic
-=======================  ========  =============================================  ============
+``unit_redundancy`` (bench) and ``unit_redundancy_flight`` (flight) cover R2, T10, S1 and the
+idle-VL expiry of stored deadlines:
+
+* 1..127 ahead (127, 128, 254, across the wrap, from SN 0); the SKEW_MAX edge to the ns; the SN 0
+  rule on its own deadline; fresh by tag, SN 0 after a tag change; deliver-all with the channel;
+  BE; same-cycle ties (ch 0 wins, ch 1 without ch 0), different VLs in one cycle; SN 250..255,
+  1..5 with a loss on one channel; TRANSITION (deliver-all of either bank, the smaller SKEW_MAX).
+* 600 s of silence in 200 s steps with a sweep pass after each: a late copy and an SN-0 restart
+  are delivered, their next copies are not; 256 times (flight 16) a frame 474 s after its
+  deadline at a random phase of the sweep, copies after it must drop.
+* 8,000 random frames over 8 VLs with channel latencies up to 20 us, losses, restarts, tag
+  changes, ingress fresh flags, host SKEW reads, backpressure and a reset under traffic.
 
 Results at this writing: unit_redundancy and unit_redundancy_flight pass (4 s and 8 s to run,
 about 40 s to build each). Sensitivity, private runs on altered copies of km_redundancy without
@@ -749,10 +739,8 @@ its checker: no expiry mark fails the two 600 s cases; a mark written over a del
 check) fails twice in the 256 after-jump frames; a mark not cleared by a delivery fails the
 copy right after the late one; highest channel first fails the ties and the arbitration check.
 
-Open point: doc/units/rx.rst lists the incoming fresh flag among the causes of fresh state. The
-bench follows R2 and the interpretation above (only the first copy is delivered): a later
-channel's copy whose own ingress state was fresh is redundant. The design behaves so; under the
-literal reading every second channel's copy after a reset or a tag change would be delivered.
+The per-channel ingress fresh flag does not make the redundancy state fresh: only the first
+copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
