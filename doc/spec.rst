@@ -105,8 +105,9 @@ PHY clocks     156.25 /    per channel: XGMII tx/rx, GMII tx/rx, MII tx/rx adapt
 
 One ``rst_n`` (active low, asynchronous assert) feeds one ``km_rst_sync`` per domain; no domain is
 reset alone. Crossings, all through the wrappers: WB requests and responses (two
-``km_async_fifo``), every PHY adapter's data (``km_async_fifo``), launch counts into PHY clocks
-(``km_sync_gray``), SFD marks and underrun events into clk_core (toggle through ``km_sync_2ff``),
+``km_async_fifo``), every PHY adapter's data (``km_async_fifo``), launch and skip counts into PHY
+clocks (``km_sync_gray``), transmit flush requests into PHY clocks (``km_rst_sync``), SFD marks,
+underrun events, flush levels and PHY clock toggles into clk_core (``km_sync_2ff``),
 ``irq_o`` into clk_wb (``km_sync_2ff``). Nothing else crosses.
 
 Frame formats
@@ -182,6 +183,19 @@ this image, arms if the target communication cycle starts at least COMMIT_LEAD a
 every table at that cycle's start, holds TRANSITION, then releases the retired bank
 (``units/host.rst``). BANK selects the active bank directly only while the block is disabled.
 
+A TT host frame is bound at admission: class, channel mask and priority, refcount from the mask
+[T5]. A TT frame not started by a commit's boundary is sent under the new bank: at the VL's
+first dispatches on its new mask, or once as an RC frame if the VL becomes RC. A frame started
+under the old bank is not sent on a channel only the new bank adds; its copies left on channels
+the new bank drops are flushed, as are all copies of a VL the new bank does not send, counted
+``tt_flush``. The buffer decides this per VL from its rings (``units/buf.rst``).
+
+Port-rate change: transmit moves to the new adapter at the first frame after the swap while the
+old adapter drains its FIFO. Receive keeps the old adapter open for TRANSITION, so frames still
+on the cable at the old rate arrive; the mux takes whole frames from either adapter, never
+interleaved, each stamped with its own adapter's constants. After TRANSITION only the new
+adapter's frames are taken (``units/phy.rst``).
+
 Errors and counters
 -------------------
 
@@ -205,7 +219,7 @@ host frame refused              dropped whole                               VL t
 replica over limit, ring full   dropped for that channel                    port q_drop
 head-of-line timeout            dropped for that channel                    port hol_drop
 empty dispatch slot             nothing sent                                port tt_empty
-TT late (line busy with TT/PCF) sent late                                   port tt_late
+TT late (line busy)             sent late                                   port tt_late
 TX underrun inside a frame      /E/ or TX_ER, frame ends                    port underrun
 preemption                      /E/ /T/, frame requeued                     port abort
 stats event FIFO overflow       sticky error, interrupt                     status bit

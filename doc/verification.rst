@@ -3,7 +3,7 @@ Verification plan
 
 One transaction-level reference model in C (``dv/model``) and one top-level testbench
 (``dv/tb``), both written from the specification. Unit benches exist only for km_buf_mgr,
-km_tt_sched and km_sync_engine (their own pages), and km_ing_check (below). Every test is a make fragment that runs
+km_tt_sched and km_sync_engine (their own pages), km_ing_check and km_redundancy (below). Every test is a make fragment that runs
 through ``dv/scripts/vtest.sh`` from random initial state with assertions on.
 
 Environment
@@ -352,6 +352,84 @@ no guard for PCF slots, a due PCF head goes ahead of lower frames, it waits only
 that started before its dispatch, and the wait is in its transparent clock (collected from the
 MAC stream, checked at the line start).
 
+Held frames in the sync roles
+-----------------------------
+
+Cases from ``dv/tests/gen/gen_held_order.py``, make fragment ``dv/tb/held_order.mk``, checks in
+``dv/tb/km_tb_order.c``. Model and testbench additions:
+
+* ``opt sync_tt``: TT expectations in the SC and SM roles. Once the host time base is set
+  (``opt host_sync``) the dispatch times follow the block's cycle origin from the time-base
+  probe, as in the free-running role; host times count from a communication-cycle start, and a
+  new origin after a loss of sync moves both.
+* ``opt sync_gap a``, ``opt sync_resume b``: the peer SMs send no IN for cycles a .. b − 1
+  (counted from the first host cycle). STABLE rides over one cycle below SYNC_THRESHOLD, so
+  clique detection restarts the block at the end of cycle a + 1; the model stages no dispatch
+  whose staging time (dispatch − LEAD) is at or after that point. The block integrates on the
+  IN of cycle b and the walk starts with cycle b + 1. Frames left in the rings leave at the
+  first dispatches after that, in ring order.
+* ``opt order_check n``: per channel, held frames (TT and PCF IN) start in dispatch-time order,
+  TT first on equal times; at least n neighbour pairs of each relation (TT after, before, on
+  the slot) and one TT behind a PCF that a lower frame pushed back. TT start-of-frame error
+  MEASURED per interface.
+
+===================  ==========  ===============================================  ==============
+test                 config      stimulus and checks                              covers
+===================  ==========  ===============================================  ==============
+tb_sync_loss_launch  bench 10G   SC, two peer SMs; TT entries at 20/60, 1,000/    T1
+                     + 1G        1,100, 5,000 and 13,000 ns (ch0/ch1), RC and
+                                 BE. No IN for cycles 14-19: sync goes at the
+                                 end of cycle 15, when the frames of the first
+                                 two entries of cycle 16 are on their way to the
+                                 PHY (pushed 27 and 44 ns before the cycle end)
+                                 or staged;
+                                 each leaves once at its dispatch time, later
+                                 entries are not sent, BE goes on. From cycle 21
+                                 TT again; ch1 to 10G at cycle 26 and back to
+                                 1G at cycle 32 by commits: the first frames at
+                                 each new rate on time
+tb_pcf_tt_order      bench 10G   SM, one peer SM per channel; cc = 4 ICs with a   T4
+                     + 1G        PCF slot at 1,000 ns of each; RESERVE TT
+                                 entries 100 ns (10G) or 800 ns (1G) after the
+                                 slot, before it, on it, and before and after
+                                 with room for a short lower frame; RC of two
+                                 levels, BE of random lengths. Held frames in
+                                 dispatch order (TT first on ties), TT within
+                                 16/24 ns, each PCF at the later of slot and
+                                 line-free time with the wait in tc
+                                 (``pcf_check``), in schedule at the peers
+===================  ==========  ===============================================  ==============
+
+Results (seeds 61, 62):
+
+* tb_sync_loss_launch passes, before and after the scheduler's change of the PCF rule: 2 frames
+  per channel staged across the loss leave at their dispatch times, none of the later entries
+  is sent, 16 BE frames per channel go out while the block is out of sync; after
+  resynchronization 72 TT frames per channel, 24 of them on ch1 at 10G, all within 4.9 ns
+  (XGMII) and 4.8 ns (GMII) of dispatch. 32 s. On a copy of the scheduler that pushes a
+  launch-queue entry only while ``sync_ok`` is high (the fault of T1) it fails: the offset-1,000
+  frames, pushed after the loss, are never launched, both ports stay idle (no BE frame out of
+  sync or after it, no TT after resynchronization), watchdog.
+* tb_pcf_tt_order, before the change: a PCF behind a TT frame on its slot (68-74 ns at 10G,
+  703-708 ns at 1G) or behind a lower frame left with a transparent clock of TX_DELAY only,
+  42 INs out of schedule at the peers; twice on ch1 a RESERVE TT frame left late (210 and
+  273 ns) behind a PCF that a lower frame had pushed back.
+* tb_pcf_tt_order, after the change, fails once: on ch1 (1G) at 721,703 ns (entry at 1,800 ns
+  of an integration cycle) the TT frame leaves 280.7 ns late (``tt_late`` 1, model 0). A
+  481-byte BE frame started 4.5 us before it, 3.7 us before the PCF slot at 1,000 ns and
+  before the cycle's pulse, so before the slot reached the scheduler; it ended 313 ns after the
+  slot, the PCF followed it (wait in tc correct) and ended after the TT dispatch time. Every
+  other check holds: TT order kept (36 after, 48 before, 24 on the slot, 2 behind a pushed-back
+  PCF), 61 PCFs behind a frame with tc within 5 ns of TX_DELAY + wait, all INs in schedule at
+  the peers (within 14 ns), TT within 4.7 ns on XGMII. It also shows the IN of the integration
+  cycle sent after its slot had passed, as the SM tests above. 55 s.
+
+Limits: with ``sync_tt`` the dispatch times come from the block's own cycle origin (the time
+base probe), so these tests check launch against it, not the origin (tb_sync_sc and
+tb_sync_cc_start do that); the moment of the loss comes from the clique rule, not from the
+block. At 1G the TT entries sit 800 ns from the slot, since a PCF takes 672 ns there. A TT frame
+behind a pushed-back PCF needs a short lower frame at the right moment; the seed gives 2-3.
+
 Dead PHY clocks and rate changes on the cable
 ---------------------------------------------
 
@@ -368,7 +446,8 @@ boundary, it arrives one cable delay later at the adapter of its own rate, and d
 both adapters receive, after it only the active one; its stamp is judged at its own rate
 (``opt ts_tol``).
 
-=================  ==========  ===============================================  =======test               config      what                                             case
+=================  ==========  ===============================================  ==============
+test               config      what                                             case
 =================  ==========  ===============================================  ==============
 tb_phy_dead_tx     bench 10G   ch1 on MII: TT (2 VLs), RC and BE; its MII       dead PHY clock
                    + 100M/1G   transmit clock stops 8 us into a TT frame; a
@@ -409,7 +488,7 @@ GMII; after the second stop the first TT frame on MII is 485 ns late. tb_phy_dea
 first two frames on XGMII after the boundary (500 ns and 2.5 us after it) are lost uncounted;
 the cut frame itself ends as a PHY error after the mux's stuck-frame limit. Run time 15 to 32 s
 each, the build shared.
-=======
+
 Synchronization-client cycles, commit re-check and counter load
 ---------------------------------------------------------------
 
@@ -621,3 +700,55 @@ only); a stored time left more than 2^39 ns without a sweep (the sweep is given 
 TT windows and SN rule sets of two banks in the same frame at the top level (the model applies
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
+
+Redundancy manager unit bench
+-----------------------------
+
+Unit bench ``dv/unit/redundancy`` (``unit_redundancy``; ``unit_redundancy_flight`` with three
+channels and 1,024 VLs) drives km_redundancy's ports: ingress descriptors per channel
+(valid/ready, at most one per 9 cycles per channel), the time input, the bank control and the
+table bus (FLAGS snooped for deliver-all, SKEW owned: acked and read back), with random ready on
+the output. Its own model takes each descriptor in acceptance order and keeps 64-bit deadlines,
+so it needs no expiry:
+
+=====================  =======================================================================
+descriptor             delivered if
+=====================  =======================================================================
+BE                     always
+deliver-all            always (active bank, or either bank in TRANSITION), with its channel
+fresh (reset, tag)     always; an SN-0 record of the previous VL ID is dropped
+SN 0                   no SN 0 delivered with t <= its t0 + SKEW_MAX
+SN 1..255              1..127 ahead of the last delivered SN, or t > last delivery + SKEW_MAX
+=====================  =======================================================================
+
+A delivery stores SN and deadlines with the SKEW_MAX of that moment (the smaller bank's in
+TRANSITION). Every output is checked in order: keep, and the descriptor unchanged; REDUNDANT
+events per VL against the drops. Arbitration: a channel may be taken while a lower one waits
+only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
+verdict worked out by hand that the model must agree with.
+
+``unit_redundancy`` (bench) and ``unit_redundancy_flight`` (flight) cover R2, T10, S1 and the
+idle-VL expiry of stored deadlines:
+
+* 1..127 ahead (127, 128, 254, across the wrap, from SN 0); the SKEW_MAX edge to the ns; the SN 0
+  rule on its own deadline; fresh by tag, SN 0 after a tag change; deliver-all with the channel;
+  BE; same-cycle ties (ch 0 wins, ch 1 without ch 0), different VLs in one cycle; SN 250..255,
+  1..5 with a loss on one channel; TRANSITION (deliver-all of either bank, the smaller SKEW_MAX).
+* 600 s of silence in 200 s steps with a sweep pass after each: a late copy and an SN-0 restart
+  are delivered, their next copies are not; 256 times (flight 16) a frame 474 s after its
+  deadline at a random phase of the sweep, copies after it must drop.
+* 8,000 random frames over 8 VLs with channel latencies up to 20 us, losses, restarts, tag
+  changes, ingress fresh flags, host SKEW reads, backpressure and a reset under traffic.
+
+Results at this writing: unit_redundancy and unit_redundancy_flight pass (4 s and 8 s to run,
+about 40 s to build each). Sensitivity, private runs on altered copies of km_redundancy without
+its checker: no expiry mark fails the two 600 s cases; a mark written over a delivery (no dirty
+check) fails twice in the 256 after-jump frames; a mark not cleared by a delivery fails the
+copy right after the late one; highest channel first fails the ties and the arbitration check.
+
+The per-channel ingress fresh flag does not make the redundancy state fresh: only the first
+copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
+
+Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
+delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
+its 16 jumps.

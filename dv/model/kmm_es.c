@@ -377,6 +377,11 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
           rebind_moved(es, &es->cfg, es->pend_cfg, kmm_cc_start(es, es->pend_cc));
           es->rebound = 1;
         }
+        if (es->tt_stop_at && d - c->lead >= es->tt_stop_at &&
+            (!es->tt_resume_at || d < es->tt_resume_at)) {
+          es->stage_done_until[ch] = d;  // out of sync: skipped, the ring keeps its frames
+          continue;
+        }
         int vl = tc->disp[ch][i].vl;
         kmm_ring_t *r = &es->ring[ch][vl];
         if (r->n > 0 && r->t_adm[0] <= d - c->lead) {

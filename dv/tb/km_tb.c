@@ -304,7 +304,6 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb.now_sim = sim_ns;
   tb.now_dut = dut_ns;
   if (tb.cfg.role != KMM_ROLE_FREE) sync_measure(sim_ns, dut_ns, ic_valid, (unsigned)ic_num, ic_start);
-  tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
   tb_pcfchk_tick(ic_valid, (uint32_t)ic_num, (double)ic_start);
   if (tb.host_sync && !tb.host_synced && ic_valid && tb.sync_first_ic >= 0 &&
       (int64_t)ic_num - tb.sync_first_ic >= tb.host_sync) {
@@ -314,6 +313,8 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
     printf("tb: host stimulus from cycle %d at %llu ns (local)\n", ic_num + 1,
            (unsigned long long)tb.t0);
   }
+  tb_order_tick(cc_valid, cc_num, cc_start);
+  tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
@@ -531,9 +532,10 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sb_final();
   tb_txchk_final();
   tb_commit_final();
+  tb_pcfchk_final();
+  tb_order_final();
   tb_phy_final();
   tb_sc_final();
-  tb_pcfchk_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

@@ -252,6 +252,15 @@ void tb_txchk_be(int ch, double sof, const kmm_frame_t *f);
 void tb_txchk_rc(int ch, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
 int tb_txchk_tt_shuffle_ok(int ch, int vl, uint64_t dispatch, double d, int rate);
 int tb_txchk_be_may_drop(int ch, const kmm_txexp_t *m);
+int tb_pcfchk_opt(const char *name, uint64_t v);  /* 1: a PCF-check option */
+void tb_pcfchk_tick(int ic_valid, uint32_t ic_num, double ic_start);
+void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err);
+void tb_pcfchk_final(void);
+int tb_order_opt(const char *name, uint64_t v);  /* 1: a held-order or sync-TT option */
+void tb_order_tick(int cc_valid, int cc_num, long long cc_start);
+void tb_order_held(int ch, int kind, double dispatch, double sof, int rate);
+void tb_order_be(int ch, double sof);
+void tb_order_final(void);
 /* dead PHY clocks and the link partner's rate (km_tb_phy.c) */
 int tb_phy_opt(const char *name, const char *line);
 void tb_phy_tx_byte(int ch, int rate, int i);
@@ -273,10 +282,6 @@ void tb_sc_tick(int cc_valid, unsigned cc_num, long long cc_start, int ic_valid,
 void tb_sc_final(void);
 void tb_poll_tick(void);            /* counter reads while traffic runs */
 void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
-int tb_pcfchk_opt(const char *name, uint64_t v);  /* 1: a PCF-check option */
-void tb_pcfchk_tick(int ic_valid, uint32_t ic_num, double ic_start);
-void tb_pcfchk_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err);
-void tb_pcfchk_final(void);
 
 #ifdef __cplusplus
 }
