@@ -311,9 +311,11 @@ tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    P
                               integration sets the origin
 ================  ==========  ===============================================  ==============
 
-Results (seeds 51-53, unit seeds 5 and 15), on the design with the scheduler's PCF rule and
-without the buffer's rebinding:
+Results (seeds 51-53, unit seeds 5 and 15) on the design with the scheduler's PCF rule and the
+buffer's rebinding:
 
+* tb_tt_move passes: every moved frame at its first new dispatch or as RC of the new bank,
+  nothing on a channel it was not due on, ``tt_flush`` 0 on both channels.
 * tb_pcf_rc_jitter passes: worst RC jitter 114.9 us of 163.0 us; 18 INs behind an RC frame
   (waits up to 11.9 us), each with the wait in tc (within 5 ns); at most 82 ns after the line
   end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
@@ -323,17 +325,16 @@ without the buffer's rebinding:
   IN start error 4.5 ns (XGMII), 5.4 ns (GMII); 5 INs behind a BE frame, tc within 5 ns; at the
   peers within 26 ns; the permanence log in order; synchronized within 23 ns. tb_pcf_rc_jitter
   prints the same IN without judging it (``opt pcf_past_slot``).
-* tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
-  flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6 frame due as RC of
-  bank 1 is never sent, and the widened VL 9's frame leaves on ch0 only (missing on ch1 at
-  199.8 us); ``tt_flush`` reads 2 on ch0 and 3 on ch1, the model 0. The frames written before
-  the old dispatch leave there once; no copies elsewhere.
 * unit_tt_sched fails 21 checks, all on PCF start times: a waiting PCF starts later than the
   bench's follow limit after the real line end (10G 110 ns, 1G 662 ns, 100M 5.8 us), or late
   although the line was free at its dispatch (10G up to 108 ns, 100M up to 3.2 us), since its
-  launch follows the projected line end (a limit in units/sched.rst). Its tc
-  matches its real start within 1 ns in all 27 waits; no guard, priority or stall failure.
+  launch follows the projected line end (a limit in units/sched.rst). Its tc matches its real
+  start within 1 ns in all 27 waits; no guard, priority or stall failure.
 
+Before the buffer's change tb_tt_move failed: at each switch the VL 5 frame written after its
+last old dispatch was flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6
+frame due as RC of bank 1 was never sent, and the widened VL 9's frame left on ch0 only;
+``tt_flush`` read 2 on ch0 and 3 on ch1.
 Before the scheduler's change tb_pcf_rc_jitter failed: the slot reaches the scheduler at the
 integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frames, and 15 INs
 left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
