@@ -10,7 +10,7 @@ module tb_tt_sched;
   localparam km_ns_t START_NS = 64'h0000_00FF_FFFD_0000;  // phase 1 crosses 2^40 ns
   localparam longint TOL_PS = 2000;  // one core cycle
   localparam int PCF_TC_BYTE = 30;  // transparent clock: payload bytes 16-23
-  localparam longint PCF_TC_TOL_PS = 4000;  // launch on a core cycle, wait counted in ns
+  localparam longint PCF_TC_TOL_PS = 1000;  // launch in ns, stepped on the next 2 ns core edge
   localparam longint STABLE_PS = 40000;  // a state the scheduler could have seen
   localparam longint PRIO_MARGIN_PS = 150000;  // priority check: fits with this to spare
   localparam longint PRIO_STABLE_PS = 100000;  // priority check: a head this old was seen
@@ -89,8 +89,10 @@ module tb_tt_sched;
     bit             late_counted;
     bit             due_flagged;  // a lower frame started while it was the due held head
     bit             stall_flagged;
+    longint         launch_hi_ps;  // PCF: latest launch the documented projection allows
     function new(int id_i);
       id = id_i;
+      launch_hi_ps = 0;
       held = 0;
       is_pcf = 0;
       cs_slot = 0;
@@ -385,6 +387,7 @@ module tb_tt_sched;
   line_proj proj;  // earliest line_free the scheduler may have projected
   line_proj proj_hi;  // latest
   line_proj proj_up;  // latest, with the 48 ns and the rounding of the scheduler
+  line_proj proj_ns;  // as proj_up, each term rounded up to the ns of line_free: PCF launches
   tb_frame last_tt_push;
   longint fill_t[$];  // recent (time, fill) seen by the scheduler
   int fill_v[$];
@@ -434,6 +437,8 @@ module tb_tt_sched;
   int cov_pcf = 0;
   int cov_pcf_wait = 0;  // PCFs that waited for a lower frame on the line
   longint max_pcf_tc_err_ps = 0;
+  longint max_pcf_wait_ps[NUM_RATE];  // late PCF: start - max(dispatch, real line free)
+  longint min_pcf_slack_ps[NUM_RATE];  // late PCF: projected bound - start
   int cov_cs = 0;
   int cov_abort = 0;
   int cov_restart = 0;
@@ -883,6 +888,20 @@ module tb_tt_sched;
     return lmax(proj.free_ps, fifo_term(r, 0));
   endfunction
 
+  function automatic longint ceil_ns(longint ps);
+    return ((ps + 999) / 1000) * 1000;
+  endfunction
+
+  // the FIFO term rounded up to the ns, the fill allowed one cycle older than now (an input
+  // register ahead of the projection)
+  function automatic longint fifo_ns_up(km_rate_e r);
+    return ceil_ns(fifo_term_up(r)) + CYCLE_PS;
+  endfunction
+
+  function automatic longint start_ns_up(km_rate_e r);
+    return lmax(proj_ns.free_ps, fifo_ns_up(r) + PROJ_AGE_PS + lane_pad_ps(r));
+  endfunction
+
   function automatic longint armed_boundary_ps();
     return walk_first_ps + longint'(target_idx) * ccl_ps();
   endfunction
@@ -974,8 +993,17 @@ module tb_tt_sched;
     proj_hi.free_ps = proj_hi.free_after(s, r, len);
     s = lmax(start_up(r), f.disp_ps);
     proj_up.free_ps = s + dur_hi_ps(r, len);
+    s = f.is_pcf ? f.launch_hi_ps : lmax(start_ns_up(r), f.disp_ps);
+    proj_ns.free_ps = s + ceil_ns(dur_hi_ps(r, len));
     proj_owner = null;
   endtask
+
+  // A PCF launches at max(dispatch, line_free + pad), line_free at most the upper projection
+  // (rounded figures and ns, 48 ns, pad; an abort tail); one core cycle for the launch step.
+  function automatic longint pcf_launch_up(km_rate_e r, longint d);
+    longint free_up = lmax(proj_ns.free_ps, fifo_ns_up(r) + PROJ_AGE_PS);
+    return lmax(d, free_up + lane_pad_ps(r)) + TOL_PS;
+  endfunction
 
   // decision checks of a lower start: priority [held > RC0..RC3 > BE], BE not while paused
   task automatic lower_priority_checks(int qi, tb_frame f, longint t);
@@ -1177,6 +1205,7 @@ module tb_tt_sched;
         proj.free_ps = ls.proj_free_ps;
         proj_hi.free_ps = proj_hi.free_after(lmax(proj_hi.free_ps, fifo_term(r, 1)), r, f.len);
         proj_up.free_ps = start_up(r) + dur_hi_ps(r, f.len);
+        proj_ns.free_ps = start_ns_up(r) + ceil_ns(dur_hi_ps(r, f.len));
         proj_owner = ls;
         last_start_ps = t;
         cmd_ls = ls;
@@ -1336,6 +1365,8 @@ module tb_tt_sched;
         proj_hi.free_ps = fifo_term(tx.rate, 1) + abort_tail_ps(tx.rate);
         proj_up.free_ps = fifo_term_up(tx.rate) + PROJ_AGE_PS + lane_pad_ps(tx.rate) +
             abort_tail_ps(tx.rate) + TOL_PS;
+        proj_ns.free_ps = fifo_ns_up(tx.rate) + PROJ_AGE_PS + lane_pad_ps(tx.rate) +
+            abort_tail_ps(tx.rate) + TOL_PS;
       end
     end
   endtask
@@ -1356,6 +1387,8 @@ module tb_tt_sched;
     end
     held_due_check(f, now_ps);
     held_order_check(f, now_ps);
+    f.launch_hi_ps = pcf_launch_up(host_rate, f.disp_ps);
+    tr({"PCF bound ", t_str(f.launch_hi_ps), ", line free at most ", t_str(proj_ns.free_ps)});
     held_projection(f, PCF_BYTES - 4);
     pcf_ident = f;
     tr($sformatf("PCF for %s", t_str(f.disp_ps)));
@@ -1590,6 +1623,38 @@ module tb_tt_sched;
            });
   endtask
 
+  // A late PCF starts between the real line end (or its dispatch) and the upper bound of its
+  // projected launch; its transparent clock carries start - dispatch (pcf_tc_check).
+  task automatic pcf_late_check(tb_tx tx, tb_tx pred, longint ts, longint free_at, int a);
+    tb_frame f = tx.f;
+    longint  d = f.disp_ps;
+    longint  lo = lmax(d, free_at);
+    longint  hi = f.launch_hi_ps;
+    if (ts - lo > max_pcf_wait_ps[a]) max_pcf_wait_ps[a] = ts - lo;
+    if (hi - ts < min_pcf_slack_ps[a]) min_pcf_slack_ps[a] = hi - ts;
+    if (ts < lo - TOL_PS)
+      fail({
+           $sformatf("PCF for %s started at %s, ", t_str(d), t_str(ts)),
+           $sformatf("before the line was free at %s", t_str(free_at))
+           });
+    if (ts > hi)
+      fail({
+           $sformatf("PCF for %s started at %s, past its projected launch ", t_str(d), t_str(ts)),
+           $sformatf(
+               "%s (line free %s, pushed %s) [T2]", t_str(hi), t_str(free_at), t_str(f.push_ps)
+           )
+           });
+    if (pred != null && !pred.held && free_at > d + TOL_PS) begin
+      // no guard: it waits only for a lower frame already on the line when it was due
+      if (pred.start_ps > d)
+        fail({
+             $sformatf("PCF for %s waited for lower frame cell %0d ", t_str(d), pred.f.head),
+             $sformatf("that started after its dispatch, at %s", t_str(pred.start_ps))
+             });
+      cov_pcf_wait++;
+    end
+  endtask
+
   task automatic wire_start(tb_tx tx, longint ts, int a);
     string src_s = pick(tx.f.is_pcf, "PCF", tx.f.src.name());
     tb_tx pred = last_wire[a];
@@ -1623,6 +1688,8 @@ module tb_tt_sched;
       if (!f.is_pcf && f.mode == KM_TTM_PREEMPT) cov_preempt_on_time++;
       if (!f.is_pcf && f.mode == KM_TTM_PREEMPT && pred != null && pred.aborted)
         cov_after_abort[a]++;
+    end else if (f.is_pcf) begin
+      pcf_late_check(tx, pred, ts, free_at, a);
     end else begin
       string what = pick(f.is_pcf, "PCF", $sformatf("%s TT", f.mode.name()));
       string step = tx.rel_known ? t_str(tx.step_ps) : "none";
@@ -1648,14 +1715,6 @@ module tb_tt_sched;
           cov_late++;
           tr("expect tt_late");
         end
-      end else if (f.is_pcf) begin
-        // no guard: it waits only for a lower frame already on the line when it was due
-        if (pred.start_ps > d)
-          fail({
-               $sformatf("PCF for %s waited for lower frame cell %0d ", t_str(d), pred.f.head),
-               $sformatf("that started after its dispatch, at %s", t_str(pred.start_ps))
-               });
-        cov_pcf_wait++;
       end else if (f.mode == KM_TTM_SHUFFLE) begin
         // the frame it follows must be the one on the line at its dispatch time
         if (pred.start_ps > d)
@@ -2005,6 +2064,7 @@ module tb_tt_sched;
     longint old_now = fifo_term_up(old) + PROJ_AGE_PS + lane_pad_ps(old);
     proj_up.free_ps = lmax(proj_up.free_ps, old_now);
     proj_hi.free_ps = lmax(proj_hi.free_ps, old_now);
+    proj_ns.free_ps = lmax(proj_ns.free_ps, fifo_ns_up(old) + PROJ_AGE_PS + lane_pad_ps(old));
   endtask
 
   // ---------------------------------------------------------------- reset
@@ -2049,6 +2109,7 @@ module tb_tt_sched;
     proj.free_ps = 0;
     proj_hi.free_ps = 0;
     proj_up.free_ps = 0;
+    proj_ns.free_ps = 0;
     proj_owner = null;
     stall_since = -1;
     last_tt_push = null;
@@ -2623,6 +2684,7 @@ module tb_tt_sched;
     proj = new;
     proj_hi = new;
     proj_up = new;
+    proj_ns = new;
     regs = '0;
     regs.ct_marker = 32'h03a5_5a0f;
     regs.pcf_vl_id = 16'hffc3;
@@ -2639,6 +2701,8 @@ module tb_tt_sched;
       max_start_err_ps[r] = 0;
       cov_after_abort[r] = 0;
       max_push_lead_ps[r] = 0;
+      max_pcf_wait_ps[r] = 0;
+      min_pcf_slack_ps[r] = 64'h7fff_ffff_ffff_ffff;
       min_guard_slack_ps[r] = 64'h7fff_ffff_ffff_ffff;
     end
     // an edge on the reset so that asynchronous-reset flops leave their random state
@@ -2713,6 +2777,8 @@ module tb_tt_sched;
           max_push_lead_ps[r] / 1000);
       $display("closest guarded lower frame at %s: %0d ns before the dispatch", rate_name(
                km_rate_e'(r)), min_guard_slack_ps[r] / 1000);
+      $display("late PCF at %s: up to %0d ns after the line end, closest %0d ns to its bound",
+               rate_name(km_rate_e'(r)), max_pcf_wait_ps[r] / 1000, min_pcf_slack_ps[r] / 1000);
       $display("MEASURED run_unit_tt_sched held start error %s = %0d ps (target 2000 ps)",
                rate_name(km_rate_e'(r)), max_start_err_ps[r]);
     end
