@@ -694,6 +694,47 @@ TT windows and SN rule sets of two banks in the same frame at the top level (the
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
 
+Buffer manager unit bench: TT frames across a commit
+----------------------------------------------------
+
+Unit bench ``dv/unit/buf_mgr`` (``unit_buf_mgr``, ``unit_buf_mgr_flight``). Its model follows the
+commit rule of ``units/buf.rst``: a pop marked ``nb`` while armed settles the VL against the
+shadow bank (unstarted frames copied to the channels it adds, then *moved*: an old-bank pop
+misses on them); at the swap every VL is settled against the new active bank. The bench's
+scheduler stand-in sends ``nb`` = 0 unless a phase asks for it, and its shaper takes RC
+descriptors of moved TT frames beside the RC writer's. A hit the model does not expect is
+reported and dropped with a command, so one fault does not leak cells into later phases.
+Each directed frame is also checked against the channels it should go out on, written by hand.
+
+=========================  ==========================================================  ======
+phase                      cases (old bank -> new)                                     review
+=========================  ==========================================================  ======
+bank swap sweep            no pops before the swap: TT -> invalid flushed (1 + 1);     T5, R3
+                           TT -> RC sent as RC on both channels; {0,1} -> {0}: ch1
+                           copy released without count; tx_en off and unchanged VLs
+                           sent on both
+commit with TT frames      armed commit: {0} -> {1} with nb pops on ch1 before the     T5, R1,
+                           swap and an old-bank miss on ch0; {0} -> {0,1} with one     [TT
+                           started and one unstarted frame, by nb pop and at the       frames
+                           swap (one frame admitted while armed); {0,1} -> {0} with    across
+                           a started frame (ch1 flushed); TT -> RC2 {0,1} (nb pop      a
+                           misses); TT -> invalid, BE, mask 0 (all flushed);           commit]
+                           unchanged VL with an nb pop; new-bank pops before and
+                           after the post-swap pass reaches the VL. tt_flush 3 + 5
+=========================  ==========================================================  ======
+
+Results at this writing, on main's design: both fail with one error each, the same fault. VL 50
+goes {0} -> {0,1}; its unstarted frame b is popped on ch1 by a new-bank dispatch right after
+the swap (a triggered settle copies it there) and sent; when the post-swap pass reaches VL 50
+it copies b to ch1 again, and the next ch1 pop of VL 50 hits it (bench seed 5 at cycle 59118,
+head 177 length 62; flight seed 9 at cycle 109943): b would go out twice on ch1. The rule's
+table sets *moved* after an append at the swap too ("as before"), which would make the second
+settle leave it. Every other check passes, counters included.
+
+Not covered: a started frame of a VL that becomes RC (the model flushes every copy left; the
+table reads "copies on channels not in N's mask"); appends into a full ring or onto a disabled
+channel; a commit armed before the previous pass ends.
+
 Redundancy manager unit bench
 -----------------------------
 

@@ -12,6 +12,7 @@ module tb_buf_mgr;
   localparam int RSV_ACK_MAX = 8;
   localparam int INIT_CYCLES = NUM_CELLS + NUM_VL + 100;  // RAM clear after reset
   localparam int SWEEP_CYCLES = 8 * NUM_VL + 300;
+  localparam int PASS_CYCLES = 128 + 16 * NUM_VL + 300;  // post-swap settle pass, with margin
   localparam int CFG_VLS = NUM_VL < 64 ? NUM_VL : 64;  // VLs the bench configures
   localparam int NUM_MASKS = (1 << NUM_CH) - 1;
   localparam km_chmask_t ALL_CH = '1;
@@ -21,6 +22,13 @@ module tb_buf_mgr;
   localparam int VL_RC_ALL = 18;  // an RC VL on every channel
   localparam int VL_DIAG = 40;
   localparam int SN_FRAMES = 300;
+  localparam int VL_CM_FIRST = 48;  // VLs of the commit phase (variant 3 is the new bank)
+  localparam int VL_CM_LAST = 56;
+
+  typedef struct {
+    int vl;
+    bit nb;  // staged for the armed bank
+  } pop_req_t;
 
   // ---------------------------------------------------------------- DUT ports
   logic                              clk = 1'b0;
@@ -183,6 +191,8 @@ module tb_buf_mgr;
   done_item dones[NUM_CH][$];
   buf_frame cmd_f[NUM_CH];
   int audit[NUM_CH][$];
+  pop_req_t pop_reqs[NUM_CH][$];  // directed TT pops, ahead of the audit
+  buf_frame strays[NUM_CH][$];  // TT frames staged the model did not expect (id -1)
   bit beat_stall[NUM_CH];
   km_beat_t beat_prev[NUM_CH];
   km_txmeta_t meta_prev[NUM_CH];
@@ -306,7 +316,8 @@ module tb_buf_mgr;
     return {8'd3, 8'd16, 5'd0, 11'(mfs)};
   endfunction
 
-  // VL table: variant 0 the base, 1 the armed-commit shadow, 2 the sweep change
+  // VL table: variant 0 the base, 1 the armed-commit shadow, 2 the sweep change, 3 the commit
+  // phase's new bank
   function automatic void vl_cfg(int v, int variant, output logic [31:0] flags,
                                  output logic [31:0] size);
     // v % 4: 1 on ch0 only, 3 on ch1 only, else every channel
@@ -339,6 +350,18 @@ module tb_buf_mgr;
         44: flags = flags_word(v, 1, variant != 2, KM_CLS_TT, 0, ALL_CH);
         45, 46: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, ALL_CH);
         47: flags = flags_word(v, 1, 1, 2, 0, ALL_CH);  // class code 2 is neither TT nor RC
+        // commit phase, old -> new: {0}->{1}, {0}->{0,1} twice, {0,1}->{0}, {0}->RC2 {0,1},
+        // {0,1}->invalid, ->BE, ->no channel, unchanged
+        48: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, variant == 3 ? 2 : 1);
+        49, 50: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, variant == 3 ? 3 : 1);
+        51: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, variant == 3 ? 1 : 3);
+        52:
+        flags = variant == 3 ? flags_word(v, 1, 1, KM_CLS_RC, 2, 3) :
+            flags_word(v, 1, 1, KM_CLS_TT, 0, 1);
+        53: flags = flags_word(v, variant != 3, 1, KM_CLS_TT, 0, 3);
+        54: flags = flags_word(v, 1, 1, variant == 3 ? KM_CLS_BE : KM_CLS_TT, 0, 3);
+        55: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, variant == 3 ? 0 : 3);
+        56: flags = flags_word(v, 1, 1, KM_CLS_TT, 0, 3);
         default: flags = '0;
       endcase
     end
@@ -546,10 +569,18 @@ module tb_buf_mgr;
     if (shp_desc_stall && (!shp_desc_vld || shp_desc != shp_desc_prev))
       m.err("shaper descriptor changed while not taken");
     if (shp_desc_vld && shp_desc_rdy) begin
-      if (m.shp_expect.size() == 0) begin
+      buf_frame f = null;
+      // a TT frame a commit made RC may come before or after RC host frames
+      foreach (m.shp_moved[i])
+      if (int'(shp_desc.vl) == m.shp_moved[i].vl) begin
+        f = m.shp_moved[i];
+        m.shp_moved.delete(i);
+        break;
+      end
+      if (f == null && m.shp_expect.size() > 0) f = m.shp_expect.pop_front();
+      if (f == null) begin
         m.err("descriptor to the shaper without an admitted RC frame");
       end else begin
-        buf_frame f = m.shp_expect.pop_front();
         if (shp_desc.len != km_len_t'(f.len()) || shp_desc.cls != KM_CLS_RC ||
             shp_desc.vl != km_vl_idx_t'(f.vl) || shp_desc.mask != f.mask ||
             shp_desc.prio != 2'(f.prio))
@@ -612,14 +643,21 @@ module tb_buf_mgr;
       end else begin
         buf_frame f = pop_exp[ch].pop_front();
         if (f == null) begin
-          if (ttpop_rsp[ch].hit)
+          if (ttpop_rsp[ch].hit) begin
+            buf_frame stray = new();
             m.err($sformatf(
                   "ch%0d ttpop hit (head %0d len %0d) on a ring that should be empty",
                   ch,
                   ttpop_rsp[ch].head,
                   ttpop_rsp[ch].len
                   ));
-          else m.hit("ttpop miss");
+            // dropped, so one wrong hit does not leak its cells into later phases
+            stray.id   = -1;
+            stray.head = int'(ttpop_rsp[ch].head);
+            strays[ch].push_back(stray);
+          end else begin
+            m.hit("ttpop miss");
+          end
         end else if (!ttpop_rsp[ch].hit) begin
           m.err($sformatf("ch%0d ttpop miss on VL %0d, expected frame %0d", ch, f.vl, f.id));
           m.put_replica(f, ch);
@@ -631,7 +669,8 @@ module tb_buf_mgr;
         end
       end
     end
-    if (ttpop_vld[ch] && ttpop_rdy[ch]) pop_exp[ch].push_back(m.tt_pop(ch, int'(ttpop[ch].vl)));
+    if (ttpop_vld[ch] && ttpop_rdy[ch])
+      pop_exp[ch].push_back(m.tt_pop(ch, int'(ttpop[ch].vl), ttpop[ch].nb));
 
     if (cmd_vld[ch] && cmd_rdy[ch]) begin
       buf_frame f = null;
@@ -652,7 +691,9 @@ module tb_buf_mgr;
                 ));
       end
       cmd_f[ch] = null;
-      if (f != null) begin
+      if (f != null && f.id < 0) begin
+        f = null;  // a stray's drop: nothing in the model to release
+      end else if (f != null) begin
         if (cmd[ch].drop) begin
           m.put_replica(f, ch);
           m.hit("drop command");
@@ -749,7 +790,14 @@ module tb_buf_mgr;
       return;
     end
     for (int qi = 0; qi < NUM_TXQ; qi++) if (qhead[ch][qi].vld) cand.push_back(qi);
-    if (staged[ch].size() > 0 && (cand.size() == 0 || pct(60))) begin
+    if (strays[ch].size() > 0) begin
+      cmd_f[ch]      = strays[ch].pop_front();
+      cmd_vld_d[ch]  = 1'b1;
+      cmd_d[ch]      = '0;
+      cmd_d[ch].src  = KM_SRC_TT;
+      cmd_d[ch].head = km_cell_t'(cmd_f[ch].head);
+      cmd_d[ch].drop = 1'b1;
+    end else if (staged[ch].size() > 0 && (cand.size() == 0 || pct(60))) begin
       int i = rnd(0, staged[ch].size() - 1);
       cmd_f[ch] = staged[ch][i];
       staged[ch].delete(i);
@@ -772,11 +820,20 @@ module tb_buf_mgr;
       ttpop_vld_d[ch] = 1'b0;
       if (pop_exp[ch].size() < 2) begin
         int v = -1;
-        if (audit[ch].size() > 0) v = audit[ch].pop_front();
-        else if (sch_run[ch] && pct(tt_pop_pct)) v = pick_ring(ch);
+        bit nb = 0;
+        if (pop_reqs[ch].size() > 0) begin
+          pop_req_t r = pop_reqs[ch].pop_front();
+          v  = r.vl;
+          nb = r.nb;
+        end else if (audit[ch].size() > 0) begin
+          v = audit[ch].pop_front();
+        end else if (sch_run[ch] && pct(tt_pop_pct)) begin
+          v = pick_ring(ch);
+        end
         if (v >= 0) begin
           ttpop_vld_d[ch] = 1'b1;
           ttpop_d[ch].vl  = km_vl_idx_t'(v);
+          ttpop_d[ch].nb  = nb;
         end
       end
     end
@@ -798,6 +855,7 @@ module tb_buf_mgr;
         if ($countones(d.f.mask) > 1) m.hit("abort on one channel of a replicated frame");
       end else begin
         if (d.f.aborted_on[ch]) m.hit("aborted frame sent again");
+        d.f.sent_on[ch] = 1'b1;
         if (ch == 0 && d.f.vl == VL_SN_TT && d.f.cls == KM_CLS_TT) sn_log_tt.push_back(d.f.data[$]);
         if (d.f.vl == VL_SN_RC && d.f.cls == KM_CLS_RC && ch == 0) sn_log_rc.push_back(d.f.data[$]);
         m.put_replica(d.f, ch);
@@ -1164,6 +1222,8 @@ module tb_buf_mgr;
       dones[ch].delete();
       cmd_f[ch] = null;
       audit[ch].delete();
+      pop_reqs[ch].delete();
+      strays[ch].delete();
       beat_stall[ch] = 0;
       rx_st[ch] = RX_IDLE;
       rx_jobs[ch].delete();
@@ -1172,12 +1232,13 @@ module tb_buf_mgr;
       obs_flush[ch] = 0;
     end
     ttpop_vld_d = '0;
-    cmd_vld_d = '0;
+    for (int ch = 0; ch < NUM_CH; ch++) ttpop_d[ch] = '0;
+    cmd_vld_d  = '0;
     beat_rdy_d = '0;
     done_vld_d = '0;
-    rsv_vld_d = '0;
-    wr_vld_d = '0;
-    fin_vld_d = '0;
+    rsv_vld_d  = '0;
+    wr_vld_d   = '0;
+    fin_vld_d  = '0;
     red_pend.delete();
     red_due.delete();
     red_cur   = null;
@@ -1209,9 +1270,8 @@ module tb_buf_mgr;
       tb_reset();
     end else begin
       m.regs = regs;
-      m.bank = bank;
       m.tick(cyc);
-      if (bank.swap) m.sweep();
+      m.set_bank(bank);
       for (int ch = 0; ch < NUM_CH; ch++)
       if (prev_ch_en[ch] && !regs.ch_en[ch]) m.disable_channel(ch);
       prev_ch_en = regs.ch_en;
@@ -1270,11 +1330,13 @@ module tb_buf_mgr;
 
   function automatic bit all_idle();
     for (int s = 0; s < NUM_SRC; s++) if (src_cur[s] != null || src_jobs[s].size() > 0) return 0;
-    if (m.shp_expect.size() > 0 || shp_hold.size() > 0 || shp_cur != null) return 0;
+    if (m.shp_expect.size() > 0 || m.shp_moved.size() > 0 || shp_hold.size() > 0 || shp_cur != null)
+      return 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       if (pop_exp[ch].size() > 0 || staged[ch].size() > 0 || strm[ch].size() > 0) return 0;
       if (dones[ch].size() > 0 || cmd_f[ch] != null || cmd_vld_d[ch] || ttpop_vld_d[ch]) return 0;
-      if (m.ring_busy[ch].size() > 0 || audit[ch].size() > 0) return 0;
+      if (strays[ch].size() > 0) return 0;
+      if (m.ring_busy[ch].size() > 0 || audit[ch].size() > 0 || pop_reqs[ch].size() > 0) return 0;
       for (int qi = 0; qi < NUM_TXQ; qi++) if (m.txq[ch][qi].size() > 0) return 0;
       if (rx_st[ch] != RX_IDLE || rx_jobs[ch].size() > 0) return 0;
     end
@@ -1295,7 +1357,8 @@ module tb_buf_mgr;
         src_beat[s],
         src_jobs[s].size()
     );
-    $display("  shaper: expected %0d held %0d", m.shp_expect.size(), shp_hold.size());
+    $display("  shaper: expected %0d moved from TT %0d held %0d", m.shp_expect.size(),
+             m.shp_moved.size(), shp_hold.size());
     for (int ch = 0; ch < NUM_CH; ch++) begin
       $display("  ch%0d: busy rings %0d, pops %0d, staged %0d, reads %0d, dones %0d, rx state %0d",
                ch, m.ring_busy[ch].size(), pop_exp[ch].size(), staged[ch].size(), strm[ch].size(),
@@ -1843,10 +1906,77 @@ module tb_buf_mgr;
             ));
   endtask
 
-  // Bank swap: TT ring entries of VLs the new bank no longer sends on a channel are flushed
+  // A frame's channels as the rule says; sent once on each
+  function automatic void check_sent(buf_frame f, int exp_mask, string what);
+    if (f == null) begin
+      m.err($sformatf("%s: frame not admitted", what));
+    end else if (f.sent_on != km_chmask_t'(exp_mask) || f.reads != $countones(exp_mask)) begin
+      m.err($sformatf(
+            "%s: frame %0d (VL %0d) sent on %b in %0d reads, expected on %b",
+            what,
+            f.id,
+            f.vl,
+            f.sent_on,
+            f.reads,
+            km_chmask_t'(exp_mask)
+            ));
+    end
+  endfunction
+
+  // Frame i of VL v's ring on ch, oldest first, once n frames of v are there
+  function automatic buf_frame ring_frame(int ch, int v, int i, int n);
+    if (i == 0 && m.ring[ch][v].size() != n)
+      m.err($sformatf(
+            "VL %0d: %0d frames in the ch%0d ring, expected %0d", v, m.ring[ch][v].size(), ch, n));
+    return i < m.ring[ch][v].size() ? m.ring[ch][v][i] : null;
+  endfunction
+
+  // A directed TT pop; nb: staged for the armed bank
+  task automatic tt_pop(int ch, int v, bit nb = 0);
+    pop_req_t r;
+    r.vl = v;
+    r.nb = nb;
+    pop_reqs[ch].push_back(r);
+  endtask
+
+  // Directed pops answered and their frames sent
+  task automatic tt_pops_wait();
+    int t = 0;
+    bit busy = 1;
+    while (busy) begin
+      @(negedge clk);
+      busy = 0;
+      for (int ch = 0; ch < NUM_CH; ch++)
+      if (pop_reqs[ch].size() > 0 || ttpop_vld_d[ch] || pop_exp[ch].size() > 0 ||
+          staged[ch].size() > 0 || strays[ch].size() > 0 || cmd_f[ch] != null ||
+          strm[ch].size() > 0 ||
+          dones[ch].size() > 0)
+        busy = 1;
+      if (++t > 5000) begin
+        m.err("directed TT pops not answered and sent within 5000 cycles");
+        busy = 0;
+      end
+    end
+  endtask
+
+  // A commit's swap as km_host_commit drives it: active flips and armed falls with the pulse
+  task automatic commit_swap();
+    @(negedge clk);
+    bank.active = ~bank.active;
+    bank.armed = 1'b0;
+    bank.swap = 1'b1;
+    bank.transition = 1'b1;
+    @(negedge clk);
+    bank.swap = 1'b0;
+  endtask
+
+  // Bank swap with unstarted TT frames in the rings (no pops before it): a VL the new bank does
+  // not send is flushed, a VL that becomes RC goes to the shaper, a copy on a channel the new
+  // bank drops is released without count, unchanged VLs stay
   task automatic phase_sweep();
     int f0 = obs_flush[0];
     int f1 = obs_flush[1];
+    buf_frame fr[47][2];
     default_knobs();
     for (int ch = 0; ch < NUM_CH; ch++) sch_run[ch] = 0;
     for (int v = 41; v <= 46; v++) queue_job(0, vl_job(v, 100));
@@ -1855,19 +1985,118 @@ module tb_buf_mgr;
     load_shadow(2, 41, 44);
     while (src_jobs[0].size() > 0 || src_cur[0] != null) @(negedge clk);
     cycles(2 * SETTLE);
+    for (int v = 41; v <= 46; v++)
+      for (int i = 0; i < (v == 45 ? 2 : 1); i++) fr[v][i] = ring_frame(0, v, i, v == 45 ? 2 : 1);
     swap_banks();
-    cycles(SWEEP_CYCLES);
+    cycles(PASS_CYCLES);
     drain("bank swap sweep");
-    if (obs_flush[0] - f0 != 2 || obs_flush[1] - f1 != 3)
+    if (obs_flush[0] - f0 != 1 || obs_flush[1] - f1 != 1)
       m.err($sformatf(
-            "sweep: tt_flush ch0 +%0d ch1 +%0d, expected 2 and 3",
+            "sweep: tt_flush ch0 +%0d ch1 +%0d, expected 1 and 1 (VL 41)",
             obs_flush[0] - f0,
             obs_flush[1] - f1
             ));
+    check_sent(fr[41][0], 0, "sweep VL 41 made invalid");
+    check_sent(fr[42][0], int'(ALL_CH), "sweep VL 42 made RC");
+    check_sent(fr[43][0], 1, "sweep VL 43 mask to ch0");
+    check_sent(fr[44][0], int'(ALL_CH), "sweep VL 44 tx disabled");
+    check_sent(fr[45][0], int'(ALL_CH), "sweep VL 45 unchanged");
+    check_sent(fr[45][1], int'(ALL_CH), "sweep VL 45 unchanged");
+    check_sent(fr[46][0], int'(ALL_CH), "sweep VL 46 unchanged");
     swap_banks();  // back to the base bank; nothing left to flush
-    cycles(SWEEP_CYCLES);
+    cycles(PASS_CYCLES);
     load_shadow(0, 41, 44);
     drain("swap back");
+  endtask
+
+  // Commit armed with TT frames in the rings (expected channels from the commit rule):
+  //   VL  old -> new         before the swap                      after it
+  //   48  {0} -> {1}         nb pop ch1 takes a, ch0 pop misses   b on ch1 only
+  //   49  {0} -> {0,1}       a starts on ch0; nb pop ch1 takes b  b on ch0 too, a not on ch1
+  //   50  {0} -> {0,1}       a starts on ch0; b admitted armed    b on ch0 and ch1
+  //   51  {0,1} -> {0}       a starts on ch0                      a ch1 flushed; b ch0 only
+  //   52  {0} -> RC2 {0,1}   nb pop ch1 misses                    a, b as RC on ch0 and ch1
+  //   53  {0,1} -> invalid   a starts on ch0                      every copy left flushed
+  //   54  {0,1} -> BE        -                                    flushed on both
+  //   55  {0,1} -> mask 0    -                                    flushed on both
+  //   56  unchanged          nb pop ch0 takes a                   a on ch1 as well
+  task automatic phase_commit();
+    int f0 = obs_flush[0];
+    int f1 = obs_flush[1];
+    buf_frame fr[VL_CM_LAST+1][2];
+    default_knobs();
+    tt_pop_pct = 0;  // TT pops only as listed
+    load_shadow(3, VL_CM_FIRST, VL_CM_LAST);
+    // admitted before the commit is armed; one cell each, so all fit the TT pool unpopped
+    for (int v = VL_CM_FIRST; v <= VL_CM_LAST; v++)
+      for (int i = 0; i < (v <= 53 ? 2 : 1); i++)
+        if (!(v == 50 && i == 1)) queue_job(0, vl_job(v, 60 + i));
+    while (src_jobs[0].size() > 0 || src_cur[0] != null) @(negedge clk);
+    cycles(2 * SETTLE);
+    bank.armed = 1'b1;
+    bank.target_cc = 32'd1;
+    queue_job(0, vl_job(50, 61));  // admitted while armed: valid in both, the active bank binds
+    while (src_jobs[0].size() > 0 || src_cur[0] != null) @(negedge clk);
+    cycles(2 * SETTLE);
+    for (int v = VL_CM_FIRST; v <= VL_CM_LAST; v++)
+      for (int i = 0; i < (v <= 53 ? 2 : 1); i++) fr[v][i] = ring_frame(0, v, i, v <= 53 ? 2 : 1);
+    // old-bank dispatches start the first frames of 49, 50, 51, 53 on ch0
+    tt_pop(0, 49);
+    tt_pop(0, 50);
+    tt_pop(0, 51);
+    tt_pop(0, 53);
+    tt_pops_wait();
+    // the new bank's first dispatches, prefetched before the swap
+    tt_pop(1, 48, 1);
+    tt_pop(1, 49, 1);
+    tt_pop(1, 52, 1);
+    tt_pop(0, 56, 1);
+    tt_pops_wait();
+    // old-bank dispatches meet moved frames: misses
+    tt_pop(0, 48);
+    tt_pop(0, 49);
+    tt_pops_wait();
+    commit_swap();
+    // new-bank dispatches before the pass reaches the VLs, then after it
+    tt_pop(1, 48);
+    tt_pop(0, 49);
+    tt_pop(1, 50);
+    tt_pop(0, 51);
+    tt_pop(1, 56);
+    tt_pops_wait();
+    cycles(PASS_CYCLES);
+    bank.transition = 1'b0;
+    tt_pop(0, 50);
+    tt_pop(0, 48);
+    tt_pop(1, 49);
+    tt_pop(1, 51);
+    tt_pops_wait();
+    drain("commit with TT frames");
+    if (obs_flush[0] - f0 != 3 || obs_flush[1] - f1 != 5)
+      m.err($sformatf(
+            "commit: tt_flush ch0 +%0d ch1 +%0d, expected 3 (53b, 54, 55) and 5 (51a, 53a, 53b, 54, 55)",
+            obs_flush[0] - f0,
+            obs_flush[1] - f1
+            ));
+    check_sent(fr[48][0], 2, "commit VL 48 {0}->{1}, nb pop");
+    check_sent(fr[48][1], 2, "commit VL 48 {0}->{1}, after the swap");
+    check_sent(fr[49][0], 1, "commit VL 49 {0}->{0,1}, started");
+    check_sent(fr[49][1], 3, "commit VL 49 {0}->{0,1}, nb pop");
+    check_sent(fr[50][0], 1, "commit VL 50 {0}->{0,1}, started");
+    check_sent(fr[50][1], 3, "commit VL 50 {0}->{0,1}, admitted while armed");
+    check_sent(fr[51][0], 1, "commit VL 51 {0,1}->{0}, started");
+    check_sent(fr[51][1], 1, "commit VL 51 {0,1}->{0}, unstarted");
+    check_sent(fr[52][0], 3, "commit VL 52 TT->RC");
+    check_sent(fr[52][1], 3, "commit VL 52 TT->RC");
+    check_sent(fr[53][0], 1, "commit VL 53 TT->invalid, started");
+    check_sent(fr[53][1], 0, "commit VL 53 TT->invalid, unstarted");
+    check_sent(fr[54][0], 0, "commit VL 54 TT->BE");
+    check_sent(fr[55][0], 0, "commit VL 55 no channel");
+    check_sent(fr[56][0], 3, "commit VL 56 unchanged, nb pop");
+    swap_banks();  // back to the base bank
+    cycles(PASS_CYCLES);
+    load_shadow(0, VL_CM_FIRST, VL_CM_LAST);
+    drain("commit swap back");
   endtask
 
   // ch1 disabled with replicas queued: they are released and counted, frames still go on ch0
@@ -1965,6 +2194,13 @@ module tb_buf_mgr;
         "q_drop channel flush",
         "q_drop disabled channel",
         "tt_flush",
+        "TT frame moved before the swap",
+        "TT frame added on a channel at the swap",
+        "TT frame moved to RC",
+        "TT frame flushed: VL not sent under the new bank",
+        "started TT frame flushed on a channel the new bank drops",
+        "copy released without count",
+        "ttpop miss on a moved frame",
         "shaper drop",
         "abort",
         "abort on one channel of a replicated frame",
@@ -2011,6 +2247,7 @@ module tb_buf_mgr;
     phase_abort();
     phase_limits();
     phase_sweep();
+    phase_commit();
     phase_disable();
     phase_random("random traffic", 50000);
     leak_check("random traffic");

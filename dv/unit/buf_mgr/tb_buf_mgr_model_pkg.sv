@@ -10,6 +10,13 @@ package tb_buf_mgr_model_pkg;
   localparam int FREE_LAG = 64;  // cycles a release may take to reach the pool count
   localparam int NUM_VC = 2;  // counters the buffer owns: KM_VC_TX, KM_VC_TX_DROP
 
+  // What a settle does with one TT ring copy it removes
+  typedef enum int {
+    COPY_KEEP_REF,  // RC move: the reference goes with the frame to the shaper
+    COPY_RELEASE,  // release without count
+    COPY_FLUSH  // release, tt_flush
+  } copy_fate_e;
+
   // Frame bytes and their 64-bit beats (byte 0 in data[7:0], empty counted at eop)
   class byte_frame;
     byte unsigned data[$];
@@ -46,20 +53,24 @@ package tb_buf_mgr_model_pkg;
 
   // One stored frame: host TX (destination through SN) or RX (as written by ingress)
   class buf_frame extends byte_frame;
-    int         id;
-    km_class_e  cls;
-    bit         rx;
-    int         vl;
-    int         ncells;
-    int         pool;
+    int id;
+    km_class_e cls;
+    bit rx;
+    int vl;
+    int ncells;
+    int pool;
     km_chmask_t mask;
-    int         prio;
-    int         refcnt;
-    int         head        = -1;
-    int         reads;
-    int         aborts;
+    int prio;
+    int refcnt;
+    int head = -1;
+    int reads;
+    int aborts;
     km_chmask_t aborted_on;
     km_rxdesc_t desc;
+    km_chmask_t sent_on = '0;  // channels that sent it to the end
+    bit push_dropped;  // a TT copy refused at push: the frame counts as started
+    bit moved;  // TT: staged for the armed bank by a settle, in commit moved_epoch
+    int moved_epoch;
   endclass
 
   // A frame the host (or the diagnostic source) offers on one TX sink
@@ -117,6 +128,8 @@ package tb_buf_mgr_model_pkg;
     int unsigned txq_change[NUM_CH][NUM_TXQ];
     int held[NUM_CH][3];  // replicas held per class
     buf_frame shp_expect[$];
+    buf_frame shp_moved[$];  // TT frames a commit made RC, owed to the shaper
+    int epoch;  // commits armed so far
     int cnt_lo[NUM_POOL];  // lower bound of each pool count
     lag_t lagq[$];
     buf_frame head_owner[int];
@@ -178,6 +191,7 @@ package tb_buf_mgr_model_pkg;
         for (int k = 0; k < 3; k++) held[c][k] = 0;
       end
       shp_expect.delete();
+      shp_moved.delete();
       for (int p = 0; p < NUM_POOL; p++) cnt_lo[p] = 0;
       lagq.delete();
       head_owner.delete();
@@ -298,10 +312,12 @@ package tb_buf_mgr_model_pkg;
       if (ring[ch][f.vl].size() >= TT_RING) begin
         exp_qdrop[ch]++;
         hit("q_drop tt ring full");
+        f.push_dropped = 1;
         drop_replica(f);
       end else if (held[ch][0] >= int'(regs.ref_limit[ch][0])) begin
         exp_qdrop[ch]++;
         hit("q_drop tt ref limit");
+        f.push_dropped = 1;
         drop_replica(f);
       end else begin
         if (ring[ch][f.vl].size() == 0) ring_busy[ch].push_back(f.vl);
@@ -320,12 +336,18 @@ package tb_buf_mgr_model_pkg;
       end
     endfunction
 
-    // ttpop: the oldest entry, or null when the ring is empty
-    function buf_frame tt_pop(int ch, int v);
+    // ttpop: the oldest entry, or null when the ring is empty. While a commit is armed a pop
+    // for the armed bank (nb) settles the VL first; an old-bank pop misses on a moved frame.
+    function buf_frame tt_pop(int ch, int v, bit nb);
       buf_frame f;
+      if (bank.armed && nb) settle(v, 0);
       ring_change[ch][v] = now;
       trace(ch, -1, $sformatf("ring %0d pop", v), ring[ch][v].size() > 0 ? ring[ch][v][0] : null);
       if (ring[ch][v].size() == 0) return null;
+      if (bank.armed && !nb && is_moved(ring[ch][v][0])) begin
+        hit("ttpop miss on a moved frame");
+        return null;
+      end
       f = ring[ch][v].pop_front();
       if (ring[ch][v].size() == 0) ring_idle(ch, v);
       return f;
@@ -362,14 +384,133 @@ package tb_buf_mgr_model_pkg;
       ring_change[ch][v] = now;
     endfunction
 
-    // After a bank swap: rings of VLs the channel no longer sends under the new active bank
-    function void sweep();
+    // ------------------------------------------------------------ TT frames across a commit
+    function bit is_moved(buf_frame f);
+      return f.moved && f.moved_epoch == epoch;
+    endfunction
+
+    // Channels whose ring of f's VL holds f
+    function km_chmask_t copies(buf_frame f);
+      km_chmask_t on = '0;
       for (int c = 0; c < NUM_CH; c++)
-      for (int v = 0; v < NUM_VL; v++)
-      if (ring[c][v].size() > 0) begin
-        km_vl_entry_t e = entry(bank.active, v);
-        if (!e.valid || e.cls != KM_CLS_TT || !e.mask[c]) flush_ring(c, v);
+      foreach (ring[c][f.vl][i]) if (ring[c][f.vl][i] == f) on[c] = 1;
+      return on;
+    endfunction
+
+    function void remove_copy(buf_frame f, int ch, copy_fate_e fate);
+      foreach (ring[ch][f.vl][i])
+      if (ring[ch][f.vl][i] == f) begin
+        ring[ch][f.vl].delete(i);
+        break;
       end
+      if (ring[ch][f.vl].size() == 0) ring_idle(ch, f.vl);
+      ring_change[ch][f.vl] = now;
+      trace(ch, -1, $sformatf("ring %0d settle remove (%s)", f.vl, fate.name()), f);
+      case (fate)
+        COPY_KEEP_REF: held[ch][0]--;
+        COPY_RELEASE: begin
+          hit("copy released without count");
+          put_replica(f, ch);
+        end
+        default: begin
+          exp_flush[ch]++;
+          hit("tt_flush");
+          put_replica(f, ch);
+        end
+      endcase
+    endfunction
+
+    // A copy added on a channel the new bank adds; not held to ref_limit
+    function bit append_copy(buf_frame f, int ch);
+      if (ring[ch][f.vl].size() >= TT_RING) begin
+        exp_qdrop[ch]++;
+        hit("q_drop append into a full ring");
+        return 0;
+      end
+      if (ring[ch][f.vl].size() == 0) ring_busy[ch].push_back(f.vl);
+      ring[ch][f.vl].push_back(f);
+      ring_change[ch][f.vl] = now;
+      held[ch][0]++;
+      trace(ch, -1, $sformatf("ring %0d settle append", f.vl), f);
+      return 1;
+    endfunction
+
+    // TT frames of VL v held in the rings, oldest first, against the new bank N: the shadow
+    // while armed (after_swap = 0), the active bank after the swap.
+    function void settle(int v, bit after_swap);
+      km_vl_entry_t e = entry(after_swap ? bank.active : (bank.active ? 0 : 1), v);
+      km_chmask_t new_mask = e.mask & regs.ch_en;
+      bit new_tt = e.valid && e.cls == KM_CLS_TT && new_mask != '0;
+      bit new_rc = e.valid && e.cls == KM_CLS_RC && new_mask != '0;
+      buf_frame frames[$];
+      for (int c = 0; c < NUM_CH; c++)
+      foreach (ring[c][v][i]) begin
+        buf_frame f = ring[c][v][i];
+        int at = frames.size();
+        bit known = 0;
+        foreach (frames[k]) if (frames[k] == f) known = 1;
+        if (known) continue;
+        foreach (frames[k])
+        if (frames[k].id > f.id) begin
+          at = k;
+          break;
+        end
+        frames.insert(at, f);
+      end
+      foreach (frames[k]) begin
+        buf_frame f = frames[k];
+        km_chmask_t on = copies(f);
+        bit unstarted = !f.push_dropped && on == f.mask;
+        if (is_moved(f)) begin
+          if (after_swap)
+            for (int c = 0; c < NUM_CH; c++)
+            if (on[c] && !new_mask[c]) remove_copy(f, c, COPY_RELEASE);
+        end else if (!new_tt && !new_rc) begin
+          if (after_swap) begin
+            hit("TT frame flushed: VL not sent under the new bank");
+            for (int c = 0; c < NUM_CH; c++) if (on[c]) remove_copy(f, c, COPY_FLUSH);
+          end
+        end else if (unstarted && new_tt) begin
+          int added = 0;
+          for (int c = 0; c < NUM_CH; c++) if (new_mask[c] && !on[c]) added += append_copy(f, c);
+          f.refcnt += added;
+          if (added > 0) begin
+            f.moved = 1;  // a second settle after the swap leaves it alone
+            f.moved_epoch = epoch;
+            hit(
+                after_swap ? "TT frame added on a channel at the swap" :
+                "TT frame moved before the swap");
+          end
+          if (after_swap)
+            for (int c = 0; c < NUM_CH; c++)
+            if (on[c] && !new_mask[c]) remove_copy(f, c, COPY_RELEASE);
+        end else if (unstarted) begin
+          if (after_swap) begin
+            for (int c = 0; c < NUM_CH; c++) if (on[c]) remove_copy(f, c, COPY_KEEP_REF);
+            f.cls    = KM_CLS_RC;
+            f.mask   = new_mask;
+            f.prio   = e.prio;
+            f.refcnt = $countones(new_mask);
+            shp_moved.push_back(f);
+            hit("TT frame moved to RC");
+          end
+        end else if (after_swap) begin
+          // started under the old bank: no copy where the new bank does not send it as TT
+          for (int c = 0; c < NUM_CH; c++)
+          if (on[c] && !(new_tt && new_mask[c])) begin
+            hit("started TT frame flushed on a channel the new bank drops");
+            remove_copy(f, c, COPY_FLUSH);
+          end
+        end
+      end
+    endfunction
+
+    // Bank state each cycle: a commit arming starts a new epoch of moved bits; at the swap
+    // every VL is settled against the new active bank.
+    function void set_bank(km_bank_t b);
+      if (b.armed && !bank.armed) epoch++;
+      bank = b;
+      if (b.swap) for (int v = 0; v < NUM_VL; v++) settle(v, 1);
     endfunction
 
     // ch_en fell: RC/BE replicas are dropped (q_drop), TT ring entries flushed (tt_flush)
