@@ -307,36 +307,44 @@ tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    P
                               MEASURED IN start error per interface and tc
                               error; compressed INs back in the permanence
                               log in permanence order; synchronized within
-                              40 ns
+                              40 ns; no IN for a slot already past when
+                              integration sets the origin
 ================  ==========  ===============================================  ==============
 
-Results on the design of this writing, before the fixes of either case (seeds 51-53, unit
-seeds 5 and 15):
+Results (seeds 51-53, unit seeds 5 and 15) on the design with the scheduler's PCF rule and the
+buffer's rebinding:
 
-* tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
-  flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6 frame due as RC of
-  bank 1 is never sent, and the widened VL 9's frame leaves on ch0 only (missing on ch1 at
-  199.8 us); ``tt_flush`` reads 2 on ch0 and 3 on ch1, the model 0. The frames written before
-  the old dispatch leave there once; no copies elsewhere.
-* tb_pcf_rc_jitter fails. The IN slot reaches the scheduler at the integration-cycle pulse,
-  2 us before its dispatch, so no guard holds the RC frames (worst jitter 116.6 us of
-  163.0 us), and 15 INs leave up to 10.6 us late behind an RC frame with their transparent
-  clock unchanged: out of schedule at the peer SM. On an idle line INs start within 4.7 ns.
-* tb_sm_dispatch fails only on the wait count (no IN waited for a BE frame: the guard held
-  them). IN start error 4.3 ns (XGMII), 5.3 ns (GMII); at the peers within 26 ns of schedule;
-  the permanence log in order; synchronized within 23 ns.
-* Both SM tests also fail on the IN of the integration cycle: requested at the origin's own
-  pulse, it leaves about 10 us (16 us) after its slot, which had passed when integration set
-  the origin, with a transparent clock of 0.
-* unit_tt_sched fails under the new PCF rule: lower frames held back for PCF slots (priority
-  and stall checks), PCFs pushed before due, PCFs late behind a TT or lower frame without the
-  wait in tc; no PCF waits for a lower frame.
+* tb_tt_move passes: every moved frame at its first new dispatch or as RC of the new bank,
+  nothing on a channel it was not due on, ``tt_flush`` 0 on both channels.
+* tb_pcf_rc_jitter passes: worst RC jitter 114.9 us of 163.0 us; 18 INs behind an RC frame
+  (waits up to 11.9 us), each with the wait in tc (within 5 ns); at most 82 ns after the line
+  end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
+* tb_sm_dispatch fails on one point: the IN of the integration cycle is requested at the
+  origin's own pulse and leaves about 10 us after its slot, which had passed when integration
+  set the origin (its tc then exceeds MAX_TX_DELAY: every receiver must refuse it). Otherwise
+  IN start error 4.5 ns (XGMII), 5.4 ns (GMII); 5 INs behind a BE frame, tc within 5 ns; at the
+  peers within 26 ns; the permanence log in order; synchronized within 23 ns. tb_pcf_rc_jitter
+  prints the same IN without judging it (``opt pcf_past_slot``).
+* unit_tt_sched fails 21 checks, all on PCF start times: a waiting PCF starts later than the
+  bench's follow limit after the real line end (10G 110 ns, 1G 662 ns, 100M 5.8 us), or late
+  although the line was free at its dispatch (10G up to 108 ns, 100M up to 3.2 us), since its
+  launch follows the projected line end (a limit in units/sched.rst). Its tc matches its real
+  start within 1 ns in all 27 waits; no guard, priority or stall failure.
+
+Before the buffer's change tb_tt_move failed: at each switch the VL 5 frame written after its
+last old dispatch was flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6
+frame due as RC of bank 1 was never sent, and the widened VL 9's frame left on ch0 only;
+``tt_flush`` read 2 on ch0 and 3 on ch1.
+Before the scheduler's change tb_pcf_rc_jitter failed: the slot reaches the scheduler at the
+integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frames, and 15 INs
+left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
+saw no IN wait; the unit bench failed on guards held for PCFs and tc.
 
 Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
 18 ns behind with the compression masters, whose points include the block's own IN (a bias
 of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
-Run times on a loaded 8-core machine: tb_tt_move 15 s, tb_sm_dispatch 35 s,
-tb_pcf_rc_jitter 33 s (flight), unit_tt_sched 28 s.
+Run times on a loaded 8-core machine: tb_tt_move 10 s, tb_sm_dispatch 25 s,
+tb_pcf_rc_jitter 34 s (flight), unit_tt_sched 28 s.
 
 The flight configuration runs tb_pcf_rc_jitter because the bench's 256 cells cannot hold ten
 maximum frames beside the RX reservations: a writer held back by its pool makes the frames
@@ -481,7 +489,7 @@ GMII; after the second stop the first TT frame on MII is 485 ns late. tb_phy_dea
 first two frames on XGMII after the boundary (500 ns and 2.5 us after it) are lost uncounted;
 the cut frame itself ends as a PHY error after the mux's stuck-frame limit. Run time 15 to 32 s
 each, the build shared.
-=======
+
 Synchronization-client cycles, commit re-check and counter load
 ---------------------------------------------------------------
 
@@ -761,28 +769,18 @@ events per VL against the drops. Arbitration: a channel may be taken while a low
 only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
 verdict worked out by hand that the model must agree with.
 
-=======================  ========  =============================================  ============
-test                     config    what                                           review
-=======================  ========  =============================================  ============
-unit_redundancy          bench,    1..127 ahead (127, 128, 254, across the wrap,  R2, T10,
-                         flight    from SN 0); SKEW_MAX edge to the ns; SN 0      S1, [idle
-                                   rule on its own deadline; fresh by tag, SN 0   VL expiry]
-                                   after a tag change; deliver-all with the
-                                   channel; BE; same-cycle ties (ch 0 wins, ch 1
-                                   without ch 0), different VLs in one cycle;
-                                   SN 250..255, 1..5 with a loss on one channel;
-                                   TRANSITION (deliver-all of either bank, the
-                                   smaller SKEW_MAX); 600 s of silence in 200 s
-                                   steps with a sweep pass after each: a late
-                                   copy and an SN-0 restart are delivered, their
-                                   next copies are not; 256 times (flight 16) a
-                                   frame 474 s after its deadline at a random
-                                   phase of the sweep, copies after it must drop;
-                                   8,000 random frames over 8 VLs with channel
-                                   latencies up to 20 us, losses, restarts, tag
-                                   changes, ingress fresh flags, host SKEW reads,
-                                   backpressure and a reset under traffic
-=======================  ========  =============================================  ============
+``unit_redundancy`` (bench) and ``unit_redundancy_flight`` (flight) cover R2, T10, S1 and the
+idle-VL expiry of stored deadlines:
+
+* 1..127 ahead (127, 128, 254, across the wrap, from SN 0); the SKEW_MAX edge to the ns; the SN 0
+  rule on its own deadline; fresh by tag, SN 0 after a tag change; deliver-all with the channel;
+  BE; same-cycle ties (ch 0 wins, ch 1 without ch 0), different VLs in one cycle; SN 250..255,
+  1..5 with a loss on one channel; TRANSITION (deliver-all of either bank, the smaller SKEW_MAX).
+* 600 s of silence in 200 s steps with a sweep pass after each: a late copy and an SN-0 restart
+  are delivered, their next copies are not; 256 times (flight 16) a frame 474 s after its
+  deadline at a random phase of the sweep, copies after it must drop.
+* 8,000 random frames over 8 VLs with channel latencies up to 20 us, losses, restarts, tag
+  changes, ingress fresh flags, host SKEW reads, backpressure and a reset under traffic.
 
 Results at this writing: unit_redundancy and unit_redundancy_flight pass (4 s and 8 s to run,
 about 40 s to build each). Sensitivity, private runs on altered copies of km_redundancy without
@@ -790,10 +788,8 @@ its checker: no expiry mark fails the two 600 s cases; a mark written over a del
 check) fails twice in the 256 after-jump frames; a mark not cleared by a delivery fails the
 copy right after the late one; highest channel first fails the ties and the arbitration check.
 
-Open point: doc/units/rx.rst lists the incoming fresh flag among the causes of fresh state. The
-bench follows R2 and the interpretation above (only the first copy is delivered): a later
-channel's copy whose own ingress state was fresh is redundant. The design behaves so; under the
-literal reading every second channel's copy after a reset or a tag change would be delivered.
+The per-channel ingress fresh flag does not make the redundancy state fresh: only the first
+copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
