@@ -74,7 +74,8 @@ is built: ic, own_membership, sync_priority, sync_domain, type and
 ``tc = tx_delay[ch][rate of ch] << 16``.
 
 * IN (SM in SYNC): requested at each ic_pulse, dispatch = ic_start + sm_dispatch, ic = that
-  cycle's number. sm_dispatch must exceed the scheduler's lead.
+  cycle's number. sm_dispatch must exceed the scheduler's lead. An IN whose dispatch time has
+  passed when it is built (integration set the origin back) is not sent.
 * CS, CA: requested by the protocol (``uns_req``), dispatch = max(now + lead, line_free[c] of
   every enabled channel), one compare per cycle.
 

@@ -23,10 +23,11 @@ module km_sync_tx
 
   localparam int TC_FRAC_W = 16;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     T_IDLE,
     T_IN_LO,    // ic_start + sm_dispatch, low half
     T_IN_HI,
+    T_IN_CHK,   // a slot already passed sends no IN
     T_LEAD_LO,  // now + lead, low half
     T_LEAD_HI,
     T_MAX,      // max over the enabled channels' line-free times, one per cycle
@@ -106,8 +107,11 @@ module km_sync_tx
         end
         T_IN_HI: begin
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
-          state_q    <= T_LOAD;
+          state_q    <= T_IN_CHK;
         end
+        // Integration may set the cycle origin back past this cycle's dispatch time: that IN
+        // would leave late with a transparent clock beyond MAX_TX_DELAY, so it is not sent.
+        T_IN_CHK: state_q <= km_time_ge(time_i.ns, dispatch_q) ? T_IDLE : T_LOAD;
         T_LEAD_HI: begin
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
           max_idx_q  <= '0;
@@ -118,9 +122,9 @@ module km_sync_tx
           if (last_ch) state_q <= T_LOAD;
           else max_idx_q <= max_idx_q + 1'b1;
         end
-        T_LOAD:  state_q <= T_WAIT;
-        T_WAIT:  if (slots_free) state_q <= T_IDLE;
-        default: state_q <= T_IDLE;
+        T_LOAD:   state_q <= T_WAIT;
+        T_WAIT:   if (slots_free) state_q <= T_IDLE;
+        default:  state_q <= T_IDLE;
       endcase
     end
   end
