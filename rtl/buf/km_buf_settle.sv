@@ -220,7 +220,7 @@ module km_buf_settle
             app_d[d][app_n_d[d][0]].head = ent[e].head;
             app_d[d][app_n_d[d][0]].len = ent[e].len;
             app_d[d][app_n_d[d][0]].mask = n_mask_q;
-            app_d[d][app_n_d[d][0]].moved = !st_post_q;
+            app_d[d][app_n_d[d][0]].moved = 1'b1;
             app_d[d][app_n_d[d][0]].mv_ep = epoch_q;
             app_n_d[d] = app_n_d[d] + 1'b1;
             app_ok[e][d] = 1'b1;
@@ -230,8 +230,9 @@ module km_buf_settle
         end
       end
     end
-    // a frame copied before the swap is marked moved; a removal is silent while the frame is
-    // still sent on some channel
+    // a copied frame is marked moved, after the swap too: a later settle of the same commit
+    // (the pass after a pop-triggered one) must not copy it again; a removal is silent while
+    // the frame is still sent on some channel
     for (int e = 0; e < NE; e++) begin
       logic [NUM_CH-1:0] sent_on;
       logic [NUM_CH-1:0] copied;
@@ -243,7 +244,7 @@ module km_buf_settle
           copied  = app_ok[f];
         end
       end
-      set_mv[e] = !st_post_q && (copied != '0);
+      set_mv[e] = copied != '0;
       rm_silent[e] = moved_q[e] || (unstarted_q[e] && (sent_on != '0));
     end
     for (int c = 0; c < NUM_CH; c++) begin
