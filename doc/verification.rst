@@ -325,11 +325,8 @@ buffer's rebinding:
   IN start error 4.5 ns (XGMII), 5.4 ns (GMII); 5 INs behind a BE frame, tc within 5 ns; at the
   peers within 26 ns; the permanence log in order; synchronized within 23 ns. tb_pcf_rc_jitter
   prints the same IN without judging it (``opt pcf_past_slot``).
-* unit_tt_sched fails 21 checks, all on PCF start times: a waiting PCF starts later than the
-  bench's follow limit after the real line end (10G 110 ns, 1G 662 ns, 100M 5.8 us), or late
-  although the line was free at its dispatch (10G up to 108 ns, 100M up to 3.2 us), since its
-  launch follows the projected line end (a limit in units/sched.rst). Its tc matches its real
-  start within 1 ns in all 27 waits; no guard, priority or stall failure.
+* unit_tt_sched failed 21 checks, all on PCF start times, while they still expected a waiting
+  PCF right after the real line end; with the PCF window below it passes.
 
 Before the buffer's change tb_tt_move failed: at each switch the VL 5 frame written after its
 last old dispatch was flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6
@@ -352,6 +349,30 @@ eligible late and hides the fault. The unit bench dv/unit/tt_sched follows the s
 no guard for PCF slots, a due PCF head goes ahead of lower frames, it waits only for a frame
 that started before its dispatch, and the wait is in its transparent clock (collected from the
 MAC stream, checked at the line start).
+
+PCF start window in the unit bench. A PCF leaves at ``max(dispatch, line_free + pad)`` on the
+scheduler's projection, so a late one is checked against bounds the bench computes from what it
+drives and sees (fill, the frames on the MAC stream, ``path_lat``, aborts), not against the real
+line end:
+
+===========  ==================================================================================
+bound        from
+===========  ==================================================================================
+earliest     real line end + IFG, and the earliest projection + pad (exact word and byte times,
+             no 48 ns), less one cycle
+latest       the upper projection + pad + one cycle: rounded word and byte times, each term
+             rounded up to the ns, 48 ns and the pad in the FIFO term, abort tail; the fill may be
+             one cycle older than ``now`` (an input register)
+tc           ``start − dispatch`` within 1 ns (launch in ns, stepped on the next core edge)
+===========  ==================================================================================
+
+Seeds 5/15 (make), 7/23, 101/202 pass. Late PCFs start up to 118 ns (10G), 662 ns (1G) and
+5.9 us (100M) after the real line end; the tightest starts are 0.2 ns above the lower bound at
+10G and 0 ns at 100M, and 0 to 2 ns under the upper bound at 10G (10 to 12 ns at 1G and 100M).
+Seeds 3/9 fail one non-PCF check, unchanged and failing the same way before this change: in
+the phase "1G after reset" of seed 9 a PREEMPT TT for 249.300 us is pushed 250 ns ahead, which
+the bench's upper projection (249.248 us) does not yet call due; its whole-ns projection
+(249.277 us) would.
 
 Held frames in the sync roles
 -----------------------------

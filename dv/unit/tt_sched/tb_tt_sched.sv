@@ -68,7 +68,7 @@ module tb_tt_sched;
     int             head;
     int             len;
     int             vl;
-    byte unsigned   data                                                                 [];
+    byte unsigned   data                                                                   [];
     bit             held;
     bit             is_pcf;
     bit             cs_slot;
@@ -89,9 +89,11 @@ module tb_tt_sched;
     bit             late_counted;
     bit             due_flagged;  // a lower frame started while it was the due held head
     bit             stall_flagged;
+    longint         launch_lo_ps;  // PCF: earliest launch the documented projection allows
     longint         launch_hi_ps;  // PCF: latest launch the documented projection allows
     function new(int id_i);
       id = id_i;
+      launch_lo_ps = 0;
       launch_hi_ps = 0;
       held = 0;
       is_pcf = 0;
@@ -439,6 +441,7 @@ module tb_tt_sched;
   longint max_pcf_tc_err_ps = 0;
   longint max_pcf_wait_ps[NUM_RATE];  // late PCF: start - max(dispatch, real line free)
   longint min_pcf_slack_ps[NUM_RATE];  // late PCF: projected bound - start
+  longint min_pcf_lo_slack_ps[NUM_RATE];  // late PCF: start - earliest projected launch
   int cov_cs = 0;
   int cov_abort = 0;
   int cov_restart = 0;
@@ -980,7 +983,8 @@ module tb_tt_sched;
                    f.disp_ps
                )
            ),
-           $sformatf("%0d ns ahead, not due: projected start at most %s", ahead / 1000, t_str(s))
+           $sformatf("%0d ns ahead, not due: projected start at most %s", ahead / 1000, t_str(s)),
+           $sformatf(" (%s in whole ns)", t_str(start_ns_up(r)))
            });
   endtask
 
@@ -1387,6 +1391,8 @@ module tb_tt_sched;
     end
     held_due_check(f, now_ps);
     held_order_check(f, now_ps);
+    // bounds of max(dispatch, line_free + pad): the earliest projection has no 48 ns or rounding
+    f.launch_lo_ps = lmax(f.disp_ps, proj.free_ps + lane_pad_ps(host_rate));
     f.launch_hi_ps = pcf_launch_up(host_rate, f.disp_ps);
     tr({"PCF bound ", t_str(f.launch_hi_ps), ", line free at most ", t_str(proj_ns.free_ps)});
     held_projection(f, PCF_BYTES - 4);
@@ -1623,19 +1629,24 @@ module tb_tt_sched;
            });
   endtask
 
-  // A late PCF starts between the real line end (or its dispatch) and the upper bound of its
-  // projected launch; its transparent clock carries start - dispatch (pcf_tc_check).
+  // A late PCF starts between the later of the real line end and the lower bound of its projected
+  // launch, and the upper bound; its transparent clock carries start - dispatch (pcf_tc_check).
   task automatic pcf_late_check(tb_tx tx, tb_tx pred, longint ts, longint free_at, int a);
     tb_frame f = tx.f;
     longint  d = f.disp_ps;
-    longint  lo = lmax(d, free_at);
+    longint  lo = lmax(f.launch_lo_ps, free_at);
     longint  hi = f.launch_hi_ps;
-    if (ts - lo > max_pcf_wait_ps[a]) max_pcf_wait_ps[a] = ts - lo;
+    if (ts - lmax(d, free_at) > max_pcf_wait_ps[a]) max_pcf_wait_ps[a] = ts - lmax(d, free_at);
     if (hi - ts < min_pcf_slack_ps[a]) min_pcf_slack_ps[a] = hi - ts;
+    if (ts - f.launch_lo_ps < min_pcf_lo_slack_ps[a]) min_pcf_lo_slack_ps[a] = ts - f.launch_lo_ps;
     if (ts < lo - TOL_PS)
       fail({
-           $sformatf("PCF for %s started at %s, ", t_str(d), t_str(ts)),
-           $sformatf("before the line was free at %s", t_str(free_at))
+           $sformatf("PCF for %s started at %s, before the line was free ", t_str(d), t_str(ts)),
+           " (",
+           t_str(free_at),
+           ") or its earliest projected launch ",
+           t_str(f.launch_lo_ps),
+           " [T2]"
            });
     if (ts > hi)
       fail({
@@ -2703,6 +2714,7 @@ module tb_tt_sched;
       max_push_lead_ps[r] = 0;
       max_pcf_wait_ps[r] = 0;
       min_pcf_slack_ps[r] = 64'h7fff_ffff_ffff_ffff;
+      min_pcf_lo_slack_ps[r] = 64'h7fff_ffff_ffff_ffff;
       min_guard_slack_ps[r] = 64'h7fff_ffff_ffff_ffff;
     end
     // an edge on the reset so that asynchronous-reset flops leave their random state
@@ -2777,8 +2789,9 @@ module tb_tt_sched;
           max_push_lead_ps[r] / 1000);
       $display("closest guarded lower frame at %s: %0d ns before the dispatch", rate_name(
                km_rate_e'(r)), min_guard_slack_ps[r] / 1000);
-      $display("late PCF at %s: up to %0d ns after the line end, closest %0d ns to its bound",
-               rate_name(km_rate_e'(r)), max_pcf_wait_ps[r] / 1000, min_pcf_slack_ps[r] / 1000);
+      $display("late PCF at %s: up to %0d ns after the line end, window slack %0d / %0d ps",
+               rate_name(km_rate_e'(r)), max_pcf_wait_ps[r] / 1000, min_pcf_lo_slack_ps[r],
+               min_pcf_slack_ps[r]);
       $display("MEASURED run_unit_tt_sched held start error %s = %0d ps (target 2000 ps)",
                rate_name(km_rate_e'(r)), max_start_err_ps[r]);
     end
