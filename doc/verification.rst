@@ -369,6 +369,8 @@ tc           ``start − dispatch`` within 1 ns (launch in ns, stepped on the ne
 Seeds 5/15 (make), 7/23, 101/202 pass. Late PCFs start up to 118 ns (10G), 662 ns (1G) and
 5.9 us (100M) after the real line end; the tightest starts are 0.2 ns above the lower bound at
 10G and 0 ns at 100M, and 0 to 2 ns under the upper bound at 10G (10 to 12 ns at 1G and 100M).
+In 39 to 42 of about 45 late PCFs a seed the lower bound is past the real line end, so a PCF
+leaving right after the real end fails (a run needs at least one).
 Seeds 3/9 fail one non-PCF check, unchanged and failing the same way before this change: in
 the phase "1G after reset" of seed 9 a PREEMPT TT for 249.300 us is pushed 250 ns ahead, which
 the bench's upper projection (249.248 us) does not yet call due; its whole-ns projection

@@ -438,6 +438,7 @@ module tb_tt_sched;
   longint max_start_err_ps[NUM_RATE];
   int cov_pcf = 0;
   int cov_pcf_wait = 0;  // PCFs that waited for a lower frame on the line
+  int cov_pcf_proj = 0;  // late PCFs whose earliest projected launch is past the real line end
   longint max_pcf_tc_err_ps = 0;
   longint max_pcf_wait_ps[NUM_RATE];  // late PCF: start - max(dispatch, real line free)
   longint min_pcf_slack_ps[NUM_RATE];  // late PCF: projected bound - start
@@ -1639,6 +1640,7 @@ module tb_tt_sched;
     if (ts - lmax(d, free_at) > max_pcf_wait_ps[a]) max_pcf_wait_ps[a] = ts - lmax(d, free_at);
     if (hi - ts < min_pcf_slack_ps[a]) min_pcf_slack_ps[a] = hi - ts;
     if (ts - f.launch_lo_ps < min_pcf_lo_slack_ps[a]) min_pcf_lo_slack_ps[a] = ts - f.launch_lo_ps;
+    if (f.launch_lo_ps > lmax(d, free_at) + TOL_PS) cov_pcf_proj++;
     if (ts < lo - TOL_PS)
       fail({
            $sformatf("PCF for %s started at %s, before the line was free ", t_str(d), t_str(ts)),
@@ -2747,6 +2749,7 @@ module tb_tt_sched;
     if (cov_pcf == 0) fail("not exercised: PCF frames");
     if (cov_cs == 0) fail("not exercised: CS slot at the line-free time");
     if (cov_pcf_wait == 0) fail("not exercised: PCF waiting for a lower frame on the line");
+    if (cov_pcf_proj == 0) fail("not exercised: PCF launch projected past the real line end");
     if (cov_abort == 0) fail("not exercised: preemption abort");
     if (cov_preempt_on_time == 0) fail("not exercised: PREEMPT entry on time");
     if (cov_hol == 0) fail("not exercised: HOL drop");
@@ -2774,6 +2777,7 @@ module tb_tt_sched;
         frames_on_wire, cov_pcf, cov_cs, cov_abort, abort_ignored, cov_restart, cov_hol);
     $display("PCF behind a lower frame %0d, transparent clock against the wait within %0d ps",
              cov_pcf_wait, max_pcf_tc_err_ps);
+    $display("late PCF launch projected past the real line end %0d", cov_pcf_proj);
     $display(
         "tt_late %0d, shuffled late %0d, launched without sync %0d, T4 %0d, ties %0d, empty %0d",
         cov_late, cov_shuffle_late, cov_nosync_launch, cov_t4, cov_tie, cov_empty);
