@@ -188,3 +188,72 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - MFS checked before SN and FCS: frames reach MFS + 5 on the wire.
      - MFS covers destination through FCS; writer checks length + SN + FCS.
      - unit_buf_mgr (length + SN + FCS against MFS), tb_rx_err (mfs_drop)
+
+Second review
+-------------
+
+A second reading of the plan against the requirements gave six more cases (nothing was run for
+them then). Each held for the plan; the fix is in the design and the specification now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 4 40 35 16
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - N1
+     - C
+     - 40-bit wrap-safe compares are right only up to 549.8 s apart. An RC VL silent for 600 s:
+       its stored policing time reads as 500 s in the future, so every frame is dropped as a BAG
+       violation for about 500 s; the redundancy deadlines alias the same way (a late copy
+       dropped as redundant, an SN 0 restart dropped). The shaper already cleared an idle VL's
+       pacing state once passed.
+     - A background sweep marks a stored per-VL time expired once it is 2^38 ns (275 s) past;
+       an expired time compares as past (ingress policing base, both redundancy deadlines).
+     - unit_ing_check (600 s in 200 s steps, 2,048 frames at random sweep phases),
+       unit_redundancy (both 600 s cases, sweep race)
+   * - N2
+     - C
+     - A commit changes a VL's BAG from 128 ms to 1 ms: the stored TAT already holds the old
+       BAG, so the frames of the next 126 ms are dropped as BAG violations.
+     - Policing stores a base B without the BAG: pass if t + JITTER_TOL >= B + BAG of the rule
+       set being checked (either bank during TRANSITION); B = max(t, B + BAG of the set that
+       passed).
+     - unit_ing_check (128 ms to 1 ms and back), tb_rx_bag_commit (scaled BAGs, no drop)
+   * - N3
+     - M
+     - A PHY clock stops mid-frame: the adapter FIFO fills, the MAC stalls before its eop, the
+       rate mux never sees a frame boundary, the port hangs until a full reset (here COMMIT_DONE
+       follows TRANSITION, so other commits went on; the port did not).
+     - A clock monitor per PHY clock (dead after 256 ns without an edge); a dead transmit
+       adapter takes and drops the MAC's words, the mux can switch, and the adapter is flushed
+       when its clock returns; a dead receive adapter ends its open frame with an error.
+     - tb_phy_dead_tx, tb_phy_dead_rx
+   * - N4
+     - C
+     - A TT VL moves from channel 0 to channel 1 at a commit; its frame written after the last
+       old dispatch is bound to channel 0 and flushed at the boundary, and channel 1's slot goes
+       out empty. A change of class from TT to RC loses the frame likewise.
+     - A settle per VL (km_buf_settle), triggered by the new bank's first pops and a pass after
+       the swap: a frame not started on any channel is copied to the new bank's channels or
+       moved to RC; only leftover copies of started frames are flushed.
+     - tb_tt_move, unit_buf_mgr, unit_buf_mgr_flight (commit phase)
+   * - N5
+     - M
+     - Both ends of a 10 Gbit/s link change to 1 Gbit/s at a boundary; the last old-rate frame
+       is still on 100 m of cable when the receive mux has switched to GMII: lost, uncounted.
+     - For TRANSITION after a rate-changing swap the old receive adapter stays open; the mux
+       takes whole frames from either adapter, each with its own rate constants.
+     - tb_rx_rate_cable (500 ns of cable), tb_rx_rate_cable0
+   * - N6
+     - M
+     - An SM at 1 Gbit/s with 20 µs integration cycles: a PCF guard lets only one 1,518-byte RC
+       frame out per cycle; ten RC VLs eligible together see 180.7 µs of jitter against a
+       163 µs bound.
+     - PCFs are not guarded: a PCF launches at the later of its slot and the projected line-free
+       time and adds the wait to its transparent clock; RESERVE and PREEMPT guards count the
+       line time of every PCF before them.
+     - tb_pcf_rc_jitter, tb_pcf_tt_order, tb_sm_dispatch, unit_tt_sched, formal_sch_held

@@ -28,10 +28,13 @@ Not covered by a project test
 -----------------------------
 
 * SM startup through CS/CA and clique detection: unit bench only, no top-level test.
-* Held-frame launch after loss of synchronization [T1] and held TT frames beside PCF slots [T4]:
-  unit bench only.
-* A COMMIT_CYCLE write while armed [S4] (the re-check on a cycle jump is tested) and the
-  commit image check for more than 8 open windows [R8]: no project test.
+* A COMMIT_CYCLE write while armed [S4] and a cycle jump across the 32-bit wrap: no project
+  test (the re-check on a cycle jump is tested).
+* Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
+  tested).
+* Copies of a TT frame added at a commit into a full ring or onto a disabled channel, a commit
+  armed before the previous settle pass ends, random traffic across a commit: not in the buffer
+  unit bench.
 * Diagnostic frame and interrupts: no top-level test.
 
 Weaknesses
@@ -48,12 +51,23 @@ Weaknesses
   pad makes every guard up to 8 byte times conservative; the abort lead assumes the buffer
   reader's one beat per cycle.
 * ``km_tt_sched``: an abort targets only the last lower frame started.
+* ``km_tt_sched``: a PCF that waits for the line launches at the projected line end, so the wait
+  in its transparent clock includes the projection's margins (FIFO fill, path latency, 48 ns,
+  lane pad, abort tail): up to 0.12 µs after the real line end at 10 Gbit/s, 0.66 µs at
+  1 Gbit/s and 5.9 µs at 100 Mbit/s after an abort, which also delays the frames behind it.
 * ``km_tx_mac``: an abort that arrives after a frame's FCS is formed is ignored and the frame
   reports done.
 * ``km_rx_mac``: a receive gap under 5 bytes can cut the earlier frame, which then ends flagged
   ``phy_err``.
-* ``km_phy_if``: GMII/MII frames dropped for a missing SFD, and frames discarded on a
-  non-selected adapter, are not counted (no counter field in ``km_port_evt_t``).
+* ``km_phy_if``: GMII/MII frames dropped for a missing SFD, frames discarded on a
+  non-selected adapter, and transmit frames discarded on a dead PHY clock are not counted (no
+  counter field in ``km_port_evt_t``).
+* ``km_phy_if``: during TRANSITION a start word of the second receive adapter waits only while
+  its FIFO fill stays under 4 words (10-20 cycles) behind the other adapter's frame, then that
+  frame is dropped; on simultaneous starts the lower adapter wins; the XGMII receive FIFO
+  read enable depends on its output word through the mux, a path not timed.
+* ``km_phy_if``: after reset each transmit adapter needs about 100 ns (MII) for its flush
+  handshake before it passes words.
 * ``km_ingress``: a window closes on the first TT frame whose SFD time hits it, whatever the
   later verdict, so a corrupted first copy uses the window up; a window that comes due while all
   8 window registers are occupied waits, with no counter.
@@ -66,9 +80,16 @@ Weaknesses
   detected; a loss of sync while armed leaves the commit armed.
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
   released, not the best one; corrections are whole nanoseconds; the acceptance window must
-  close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``); after an SM
-  integrates on a foreign IN it can still send its own IN of that cycle after its dispatch time.
-* ``km_stats``: the 64-bit octet counters wrap rather than saturate.
+  close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
+  Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
+  in the top-level tests: inside the 40 ns target, cause not diagnosed.
+* ``km_buf_mgr`` settle at a commit: its decision stages are not timed at 500 MHz; a frame with a
+  copy dropped at push (``q_drop``) counts as started; copies added at a commit are not checked
+  against ``ref_limit``; in flight, a commit armed less than about 25 µs after the previous swap
+  may count a moved copy as ``tt_flush``; an RC VL that becomes TT is outside the rule (its
+  queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
+* ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
+  exactly its 8-cycle bound under full load (tb_stats_load), with no margin.
 * ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
   during reset are lost.
 * ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is
