@@ -36,6 +36,10 @@ Not covered by a project test
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
 * Diagnostic frame and interrupts: no top-level test.
+* unit_tt_sched on seeds 3/9 (not the make test seeds 5/15) fails one check: a PREEMPT frame
+  pushed 250 ns ahead of its projected start; the bench's upper projection rounds differently
+  from the whole-ns rule, and the bench before this round's PCF changes fails the same way.
+  Not diagnosed further.
 
 Weaknesses
 ----------
