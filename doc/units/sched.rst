@@ -229,10 +229,6 @@ pad, frames after a lower frame started up to 7 bytes late (1G: 43 to 89 ns, cou
 of lower frames whose projection began from an idle line), and a PREEMPT slot after a lower
 frame that just fitted was 27 ns late.
 
-The unit bench (``make run_unit_tt_sched``, seed 5, second pass seed 15) passed before PCFs lost
-their guard. Since then it fails only its PCF checks written for the guarded rule: tc bytes
-other than the static send delay, a PCF late behind a lower frame, a lower frame projected past
-a PCF dispatch, and a late PCF that does not start right after the real line end (it waits for
-the projected one). With a raised error limit and its trace, each of its 51 PCFs (45 late; at
-most 1.1 us at 10G, 2.0 us at 1G, 54.7 us at 100M) started at dispatch plus its tc increment,
-within the bench's 2 to 3 ns trace offset of on-time frames, and every TT check passed.
+The unit bench (``make run_unit_tt_sched``, seed 5, second pass seed 15) checks the PCF rule:
+a late PCF starts inside the window of the documented projection, its tc increment equals its
+start minus its slot within 1 ns (``doc/verification.rst``).
