@@ -37,8 +37,9 @@ module km_host_if
     output km_regs_t                     host_all_regs_o,
     output km_bank_t                     host_all_bank_o,
     output km_rate_e        [NUM_CH-1:0] host_all_rate_o,
+    output km_rate_e        [NUM_CH-1:0] host_all_rate_next_o,  // bank active after the commit
     output km_tbus_req_t                 host_all_tbus_o,
-    input  km_tbus_rsp_t                 all_host_tbus_i,    // OR of every owner's response
+    input  km_tbus_rsp_t                 all_host_tbus_i,       // OR of every owner's response
     // status
     input  km_time_t                     time_all_time_i,
     input  km_sync_status_t              sync_all_status_i,
@@ -90,6 +91,9 @@ module km_host_if
 
   // the commit controller owns commit_done, commit_err and commit_late
   assign irq_src = all_host_irq_i | commit_irq;
+
+  // TT frames of the commit target are staged before the boundary at the rate they go out at
+  assign host_all_rate_next_o = host_all_bank_o.armed ? rate_shadow : host_all_rate_o;
 
   km_host_wb u_wb (
       .clk_wb    (clk_wb),

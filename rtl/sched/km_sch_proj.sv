@@ -10,6 +10,7 @@ module km_sch_proj
     input  logic                               clk,
     input  logic                               rst_n,
     input  km_rate_e                           rate_i,
+    input  km_rate_e                           held_rate_i,        // the held head's own rate
     input  tcmp_t                              now_i,
     input  logic       [   NUM_RATE-1:0][15:0] path_lat_i,
     input  logic       [FIFO_FILL_W-1:0]       fill_i,
@@ -248,7 +249,7 @@ module km_sch_proj
   assign proj_start_o = proj_start_q;
 
   // ---------------------------------------------------------------- durations and fit
-  // Durations of the five queue heads and of the held head at the current rate.
+  // Durations of the five queue heads at the current rate and of the held head at its own.
   logic    [NUM_LOWER:0][DUR_W-1:0] dur;
   km_len_t [NUM_LOWER:0]            dur_len;
 
@@ -259,7 +260,7 @@ module km_sch_proj
     ) u_dur (
         .clk   (clk),
         .rst_n (rst_n),
-        .rate_i(rate_i),
+        .rate_i((c == NUM_LOWER) ? held_rate_i : rate_i),
         .len_i (dur_len[c]),
         .dur_o (dur[c])
     );
@@ -395,7 +396,7 @@ module km_sch_proj
       held_end_q <= h_start_q + tcmp_t'(dur[NUM_LOWER]);
       // an earlier or equal TT entry not yet held must go first [T4]
       h_blk_q <= (ent_vld_i && t_ge(held_t_i, ent_t_i)) || (pend_vld_i && t_ge(held_t_i, pend_t_i));
-      line_due_q <= proj_start_q + tcmp_t'(HELD_MARGIN_NS[rate_i]);
+      line_due_q <= proj_start_q + tcmp_t'(HELD_MARGIN_NS[held_rate_i]);
       min_end_q <= proj_start_q + tcmp_t'(MIN_DUR_NS[rate_i]);
       h_due_q <= held_vld_i && t_ge(line_due_q, held_t_i);
       h_nofit_q <= held_vld_i && !t_ge(held_t_i, min_end_q);

@@ -11,6 +11,7 @@ module km_tt_sched
     input  km_regs_t                                       host_all_regs_i,
     input  km_bank_t                                       host_all_bank_i,
     input  km_rate_e                                       host_sch_rate_i,
+    input  km_rate_e                                       host_sch_rate_next_i,     // armed bank's
     input  km_time_t                                       time_all_time_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  km_tbus_req_t                                   host_all_tbus_i,
@@ -129,6 +130,8 @@ module km_tt_sched
   km_ttmode_e                  pend_mode_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
+  km_rate_e                    pend_rate_q;  // port rate of the bank it is staged from
+  logic                        stage_nb;
   logic                        pend_vld;
   logic                        stage_due;
   logic                        pop_issue;
@@ -152,6 +155,7 @@ module km_tt_sched
   assign stage_skip = stage_due && !time_all_time_i.sync_ok;
   assign ent_take = pop_issue || stage_skip;
   assign pop_done = pend_vld && buf_sch_ttpop_rsp_vld_i;
+  assign stage_nb = host_all_bank_i.armed && (ent_bank != host_all_bank_i.active);
 
   assign sch_buf_ttpop_vld_o = pop_state_q == POP_REQ;
   assign sch_buf_ttpop_o = '{vl: pend_vl_q, nb: pend_nb_q};
@@ -165,6 +169,7 @@ module km_tt_sched
       pend_mode_q <= KM_TTM_RESERVE;
       pend_vl_q   <= '0;
       pend_nb_q   <= 1'b0;
+      pend_rate_q <= KM_RATE_10G;
     end else begin
       now_lead_q  <= now + tcmp_t'(host_all_regs_i.lead);
       stage_due_q <= ent_vld && !ent_take && t_ge(now_lead_q, ent_t);
@@ -175,7 +180,9 @@ module km_tt_sched
             pend_t_q    <= ent_t;
             pend_mode_q <= ent_mode;
             pend_vl_q   <= ent_vl;
-            pend_nb_q   <= host_all_bank_i.armed && (ent_bank != host_all_bank_i.active);
+            pend_nb_q   <= stage_nb;
+            // a frame of the armed bank goes at that bank's rate, to the new adapter [T7]
+            pend_rate_q <= stage_nb ? host_sch_rate_next_i : rate;
           end
         end
         POP_REQ: begin
@@ -216,6 +223,7 @@ module km_tt_sched
             head: buf_sch_ttpop_rsp_i.head,
             len: buf_sch_ttpop_rsp_i.len,
             vl: pend_vl_q,
+            rate: pend_rate_q,
             pcf: '0
         };
       end else if (slot_fire) begin
@@ -226,6 +234,7 @@ module km_tt_sched
             head: '0,
             len: km_len_t'(PCF_LEN),
             vl: '0,
+            rate: rate,  // unused: a PCF goes at the rate of its start
             pcf: sync_sch_slot_i.f
         };
       end
@@ -236,6 +245,7 @@ module km_tt_sched
   // ---------------------------------------------------------------- held list
   logic held_vld;
   held_t held;
+  km_rate_e held_rate;  // rate the held head is sent at
   guard_t held_res;
   guard_t held_pre;
   guard_t held_all;
@@ -262,6 +272,8 @@ module km_tt_sched
       .pcf_vld_o  (held_pcf_vld),
       .pcf_t_o    (held_pcf_t)
   );
+
+  assign held_rate = held.is_pcf ? rate : held.rate;
 
   // ---------------------------------------------------------------- commit boundary
   guard_t commit_bnd;
@@ -304,6 +316,7 @@ module km_tt_sched
       .clk              (clk),
       .rst_n            (rst_n),
       .rate_i           (rate),
+      .held_rate_i      (held_rate),
       .now_i            (now),
       .path_lat_i       (host_all_regs_i.path_lat),
       .fill_i           (phy_sch_fill_i),
@@ -473,7 +486,7 @@ module km_tt_sched
       .now_i        (now),
       .push_i       (go_held),
       .push_t_i     (launch_t),
-      .push_rate_i  (rate),
+      .push_rate_i  (held_rate),
       .room_o       (launch_room),
       .step_o       (launch_step),
       .gray_o       (sch_phy_launch_gray_o)
@@ -519,7 +532,8 @@ module km_tt_sched
       case (tx_state_q)
         TX_IDLE: begin
           if (go_held || go_drop || go_lower) begin
-            frame_rate_q  <= rate;  // rate changes only at frame boundaries
+            // rate changes only at frame boundaries; a held frame keeps its bank's rate
+            frame_rate_q  <= go_held ? held_rate : rate;
             frame_hold_q  <= go_held;
             frame_lower_q <= go_lower;
           end

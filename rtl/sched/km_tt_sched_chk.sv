@@ -27,6 +27,16 @@ module km_tt_sched_chk
     input logic                              pcf_busy,
     input logic                              tx_pcf,
     input km_rate_e                          rate,
+    input km_rate_e                          rate_next,
+    input km_rate_e                          held_rate,
+    /* verilator lint_off UNUSEDSIGNAL */  // bank: active and armed; meta: src and rate
+    input km_bank_t                          bank,
+    input logic                              ent_bank,
+    input logic                              pop_issue,
+    input logic                              pop_done,
+    input logic                              pop_hit,
+    input km_txmeta_t                        sch_txm_meta_o,
+    /* verilator lint_on UNUSEDSIGNAL */
     input tcmp_t                             held_dispatch,
     input tcmp_t                             proj_start,
     input guard_t                            commit_bnd,
@@ -75,10 +85,16 @@ module km_tt_sched_chk
   else $error("km_tt_sched: two frame starts in one cycle");
 
   // A held frame is not pushed while a minimum frame could still fit before its dispatch: the
-  // line stays open for lower frames until then.
+  // line stays open for lower frames until then. A frame for the other adapter across a rate
+  // change is due by its own rate's margin, so the larger minimum frame bounds it.
+  tcmp_t held_min_dur;
+
+  assign held_min_dur = (MIN_DUR_NS[rate] > MIN_DUR_NS[held_rate]) ?
+      tcmp_t'(MIN_DUR_NS[rate]) : tcmp_t'(MIN_DUR_NS[held_rate]);
+
   a_held_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) go_held |-> t_ge(
-      proj_start + tcmp_t'(MIN_DUR_NS[rate]), held_dispatch
+      proj_start + held_min_dur, held_dispatch
   ))
   else $error("km_tt_sched: held frame pushed too early");
 
@@ -181,7 +197,8 @@ module km_tt_sched_chk
     end else begin
       now_prev_q <= now;
       if (go_held) begin
-        step_t_q[pushed_q[PTR_W-1:0]]   <= launch_t - tcmp_t'(launch_comp[rate]) - tcmp_t'(CORE_NS);
+        step_t_q[pushed_q[PTR_W-1:0]]   <= launch_t - tcmp_t'(launch_comp[held_rate]) -
+                                           tcmp_t'(CORE_NS);
         step_pcf_q[pushed_q[PTR_W-1:0]] <= held_is_pcf;
       end
     end
@@ -234,6 +251,59 @@ module km_tt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) tx_pcf |-> pcf_busy)
   else $error("km_tt_sched: PCF state without a PCF frame");
 
+  // ---------------------------------------------------------------- rate of a staged TT frame
+  // A TT frame goes to the MAC at the port rate of the bank it was staged from: the armed
+  // bank's for an entry of the commit target, else the active one's [T7]. Staged frames reach
+  // the MAC in staging order.
+  localparam int RQ_N = 8;
+  localparam int RQ_W = $clog2(RQ_N);
+
+  km_rate_e            stage_rate_q;
+  km_rate_e [RQ_N-1:0] rq_rate_q;
+  logic     [  RQ_W:0] rq_wr_q;
+  logic     [  RQ_W:0] rq_rd_q;
+  logic                tt_sop;
+
+  assign tt_sop = sch_txm_beat_vld_o && txm_sch_beat_rdy_i && sch_txm_beat_o.sop &&
+                  sch_txm_meta_o.src == KM_SRC_TT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_rate_q <= KM_RATE_10G;
+      rq_rate_q    <= '0;
+      rq_wr_q      <= '0;
+      rq_rd_q      <= '0;
+    end else begin
+      if (pop_issue) begin
+        stage_rate_q <= (bank.armed && ent_bank != bank.active) ? rate_next : rate;
+      end
+      if (pop_done && pop_hit) begin
+        rq_rate_q[rq_wr_q[RQ_W-1:0]] <= stage_rate_q;
+        rq_wr_q <= rq_wr_q + (RQ_W + 1)'(1);
+      end
+      if (tt_sop) begin
+        rq_rd_q <= rq_rd_q + (RQ_W + 1)'(1);
+      end
+    end
+  end
+
+  a_tt_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_sop |->
+    rq_wr_q != rq_rd_q && sch_txm_meta_o.rate == rq_rate_q[rq_rd_q[RQ_W-1:0]])
+  else
+    $error(
+        "km_tt_sched: TT frame at rate %0d, staged for rate %0d",
+        sch_txm_meta_o.rate,
+        rq_rate_q[rq_rd_q[RQ_W-1:0]]
+    );
+
+  a_tt_rate_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (rq_wr_q - rq_rd_q) <= (RQ_W + 1)'(RQ_N))
+  else $error("km_tt_sched: more staged TT frames than the checker tracks");
+
+  c_tt_rate_next :
+  cover property (@(posedge clk) disable iff (!rst_n) tt_sop && sch_txm_meta_o.rate != rate);
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_txm_abort_o);
   c_drop :
@@ -264,6 +334,14 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .pcf_busy           (pcf_busy),
     .tx_pcf             (tx_state_q == TX_PCF),
     .rate               (rate),
+    .rate_next          (host_sch_rate_next_i),
+    .held_rate          (held_rate),
+    .bank               (host_all_bank_i),
+    .ent_bank           (ent_bank),
+    .pop_issue          (pop_issue),
+    .pop_done           (pop_done),
+    .pop_hit            (buf_sch_ttpop_rsp_i.hit),
+    .sch_txm_meta_o     (sch_txm_meta_o),
     .held_dispatch      (held.t),
     .proj_start         (proj_start),
     .commit_bnd         (commit_bnd),

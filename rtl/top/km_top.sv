@@ -115,6 +115,7 @@ module km_top
   km_regs_t                            host_all_regs;
   km_bank_t                            host_all_bank;
   km_rate_e        [NUM_CH-1:0]        host_all_rate;
+  km_rate_e        [NUM_CH-1:0]        host_all_rate_next;
   km_tbus_req_t                        host_all_tbus;
   km_tbus_rsp_t                        all_host_tbus;
   km_time_t                            time_all_time;
@@ -344,6 +345,7 @@ module km_top
     .host_all_regs_o  (host_all_regs),
     .host_all_bank_o  (host_all_bank),
     .host_all_rate_o  (host_all_rate),
+    .host_all_rate_next_o(host_all_rate_next),
     .host_all_tbus_o  (host_all_tbus),
     .all_host_tbus_i  (all_host_tbus),
     .time_all_time_i  (time_all_time),
@@ -494,6 +496,7 @@ module km_top
       .host_all_regs_i        (host_all_regs),
       .host_all_bank_i        (host_all_bank),
       .host_sch_rate_i        (host_all_rate[c]),
+      .host_sch_rate_next_i   (host_all_rate_next[c]),
       .time_all_time_i        (time_all_time),
       .host_all_tbus_i        (host_all_tbus),
       .sch_host_tbus_o        (sch_host_tbus[c]),
