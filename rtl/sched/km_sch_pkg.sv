@@ -41,7 +41,7 @@ package km_sch_pkg;
     km_cell_t       head;
     km_len_t        len;
     km_vl_idx_t     vl;
-    km_rate_e       rate;    // TT: port rate of the bank it was staged from
+    logic           nb;      // TT: staged from the armed bank, goes at its port rate
     km_pcf_fields_t pcf;
   } held_t;
 

@@ -130,8 +130,7 @@ module km_tt_sched
   km_ttmode_e                  pend_mode_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
-  km_rate_e                    pend_rate_q;  // port rate of the bank it is staged from
-  logic                        stage_nb;
+  logic                        stage_nb;  // the walk's entry is of the armed bank
   logic                        pend_vld;
   logic                        stage_due;
   logic                        pop_issue;
@@ -169,7 +168,6 @@ module km_tt_sched
       pend_mode_q <= KM_TTM_RESERVE;
       pend_vl_q   <= '0;
       pend_nb_q   <= 1'b0;
-      pend_rate_q <= KM_RATE_10G;
     end else begin
       now_lead_q  <= now + tcmp_t'(host_all_regs_i.lead);
       stage_due_q <= ent_vld && !ent_take && t_ge(now_lead_q, ent_t);
@@ -181,8 +179,6 @@ module km_tt_sched
             pend_mode_q <= ent_mode;
             pend_vl_q   <= ent_vl;
             pend_nb_q   <= stage_nb;
-            // a frame of the armed bank goes at that bank's rate, to the new adapter [T7]
-            pend_rate_q <= stage_nb ? host_sch_rate_next_i : rate;
           end
         end
         POP_REQ: begin
@@ -223,7 +219,7 @@ module km_tt_sched
             head: buf_sch_ttpop_rsp_i.head,
             len: buf_sch_ttpop_rsp_i.len,
             vl: pend_vl_q,
-            rate: pend_rate_q,
+            nb: pend_nb_q,
             pcf: '0
         };
       end else if (slot_fire) begin
@@ -234,7 +230,7 @@ module km_tt_sched
             head: '0,
             len: km_len_t'(PCF_LEN),
             vl: '0,
-            rate: rate,  // unused: a PCF goes at the rate of its start
+            nb: 1'b0,
             pcf: sync_sch_slot_i.f
         };
       end
@@ -273,7 +269,9 @@ module km_tt_sched
       .pcf_t_o    (held_pcf_t)
   );
 
-  assign held_rate = held.is_pcf ? rate : held.rate;
+  // A TT frame of the armed bank goes at that bank's rate, to the new adapter, so it can wait
+  // there for its launch while the old adapter drains [T7]; after the swap both rates agree.
+  assign held_rate = (!held.is_pcf && held.nb) ? host_sch_rate_next_i : rate;
 
   // ---------------------------------------------------------------- commit boundary
   guard_t commit_bnd;

@@ -253,48 +253,56 @@ module km_tt_sched_chk
 
   // ---------------------------------------------------------------- rate of a staged TT frame
   // A TT frame goes to the MAC at the port rate of the bank it was staged from: the armed
-  // bank's for an entry of the commit target, else the active one's [T7]. Staged frames reach
-  // the MAC in staging order.
+  // bank's for an entry of the commit target, else the active one's [T7]. Staged frames start
+  // in staging order; the rate is the one at their decision.
   localparam int RQ_N = 8;
   localparam int RQ_W = $clog2(RQ_N);
 
-  km_rate_e            stage_rate_q;
-  km_rate_e [RQ_N-1:0] rq_rate_q;
+  logic                stage_nb_q;
+  logic     [RQ_N-1:0] rq_nb_q;
   logic     [  RQ_W:0] rq_wr_q;
   logic     [  RQ_W:0] rq_rd_q;
+  km_rate_e            want_rate_q;
+  logic                tt_start;
   logic                tt_sop;
 
+  assign tt_start = go_held && !held_is_pcf;
   assign tt_sop = sch_txm_beat_vld_o && txm_sch_beat_rdy_i && sch_txm_beat_o.sop &&
                   sch_txm_meta_o.src == KM_SRC_TT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_rate_q <= KM_RATE_10G;
-      rq_rate_q    <= '0;
-      rq_wr_q      <= '0;
-      rq_rd_q      <= '0;
+      stage_nb_q  <= 1'b0;
+      rq_nb_q     <= '0;
+      rq_wr_q     <= '0;
+      rq_rd_q     <= '0;
+      want_rate_q <= KM_RATE_10G;
     end else begin
       if (pop_issue) begin
-        stage_rate_q <= (bank.armed && ent_bank != bank.active) ? rate_next : rate;
+        stage_nb_q <= bank.armed && ent_bank != bank.active;
       end
       if (pop_done && pop_hit) begin
-        rq_rate_q[rq_wr_q[RQ_W-1:0]] <= stage_rate_q;
+        rq_nb_q[rq_wr_q[RQ_W-1:0]] <= stage_nb_q;
         rq_wr_q <= rq_wr_q + (RQ_W + 1)'(1);
       end
-      if (tt_sop) begin
-        rq_rd_q <= rq_rd_q + (RQ_W + 1)'(1);
+      if (tt_start) begin
+        rq_rd_q     <= rq_rd_q + (RQ_W + 1)'(1);
+        want_rate_q <= rq_nb_q[rq_rd_q[RQ_W-1:0]] ? rate_next : rate;
       end
     end
   end
 
+  a_tt_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) tt_start |-> rq_wr_q != rq_rd_q)
+  else $error("km_tt_sched: TT frame started that was never staged");
+
   a_tt_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) tt_sop |->
-    rq_wr_q != rq_rd_q && sch_txm_meta_o.rate == rq_rate_q[rq_rd_q[RQ_W-1:0]])
+  assert property (@(posedge clk) disable iff (!rst_n) tt_sop |-> sch_txm_meta_o.rate == want_rate_q)
   else
     $error(
-        "km_tt_sched: TT frame at rate %0d, staged for rate %0d",
+        "km_tt_sched: TT frame at rate %0d, its bank's rate is %0d",
         sch_txm_meta_o.rate,
-        rq_rate_q[rq_rd_q[RQ_W-1:0]]
+        want_rate_q
     );
 
   a_tt_rate_room :
