@@ -43,12 +43,13 @@ responses are drained without ACK, so a new cycle never receives an old answer.
 Bank and rates
 --------------
 
-``km_host_commit`` keeps the active bank and drives ``host_all_bank``; ``swap`` pulses in the
-first cycle of the new active bank. BANK writes (only while CTRL.EN = 0 and unlocked) set it
-directly. The port-rate table is two banks of flops in ``km_host_regs``: RATE writes the shadow
-bank, ``host_all_rate_o`` is the active one, so rates switch with ``active``. The table bus always
-addresses the shadow bank; the owners pick the bank. ``km_host_regs`` still has its own
-``bank_o`` (the BANK register alone, checked by its checker); nothing uses it.
+``km_host_commit`` keeps the active bank and drives ``host_all_bank``; ``swap`` pulses in the first
+cycle of the new active bank. BANK writes (only while CTRL.EN = 0 and unlocked) set it directly.
+The port-rate table is two banks of flops in ``km_host_regs``: RATE writes the shadow bank,
+``host_all_rate_o`` is the active one, so rates switch with ``active``; ``host_all_rate_next_o`` is
+the shadow one while armed, else the active one (the rate of TT frames staged for the commit
+target). The table bus always addresses the shadow bank; the owners pick the bank. ``km_host_regs``
+still has its own ``bank_o`` (the BANK register alone, checked by its checker); nothing uses it.
 
 Commit
 ------

@@ -132,7 +132,9 @@ projected start is past dispatch behind a TT or PCF frame; behind a lower frame 
 it is late by design and not counted.
 
 Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at the decision and
-``meta.hold`` set for TT. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
+``meta.hold`` set for TT. A TT frame staged from the armed bank takes that bank's rate
+(``host_sch_rate_next_i``) for its tag, launch adapter, line time and margin, so it waits on the
+new adapter while the old one drains [T7]. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 2e offset, 2e+1 ``{mode[17:16], vl}``,
 TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
