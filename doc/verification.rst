@@ -307,36 +307,44 @@ tb_sm_dispatch    bench 10G   SM on ch0 (10G) and ch1 (1G), one peer SM per    P
                               MEASURED IN start error per interface and tc
                               error; compressed INs back in the permanence
                               log in permanence order; synchronized within
-                              40 ns
+                              40 ns; no IN for a slot already past when
+                              integration sets the origin
 ================  ==========  ===============================================  ==============
 
-Results on the design of this writing, before the fixes of either case (seeds 51-53, unit
-seeds 5 and 15):
+Results (seeds 51-53, unit seeds 5 and 15) on the design with the scheduler's PCF rule and the
+buffer's rebinding:
 
-* tb_tt_move fails. At each switch the VL 5 frame written after its last old dispatch is
-  flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6 frame due as RC of
-  bank 1 is never sent, and the widened VL 9's frame leaves on ch0 only (missing on ch1 at
-  199.8 us); ``tt_flush`` reads 2 on ch0 and 3 on ch1, the model 0. The frames written before
-  the old dispatch leave there once; no copies elsewhere.
-* tb_pcf_rc_jitter fails. The IN slot reaches the scheduler at the integration-cycle pulse,
-  2 us before its dispatch, so no guard holds the RC frames (worst jitter 116.6 us of
-  163.0 us), and 15 INs leave up to 10.6 us late behind an RC frame with their transparent
-  clock unchanged: out of schedule at the peer SM. On an idle line INs start within 4.7 ns.
-* tb_sm_dispatch fails only on the wait count (no IN waited for a BE frame: the guard held
-  them). IN start error 4.3 ns (XGMII), 5.3 ns (GMII); at the peers within 26 ns of schedule;
-  the permanence log in order; synchronized within 23 ns.
-* Both SM tests also fail on the IN of the integration cycle: requested at the origin's own
-  pulse, it leaves about 10 us (16 us) after its slot, which had passed when integration set
-  the origin, with a transparent clock of 0.
-* unit_tt_sched fails under the new PCF rule: lower frames held back for PCF slots (priority
-  and stall checks), PCFs pushed before due, PCFs late behind a TT or lower frame without the
-  wait in tc; no PCF waits for a lower frame.
+* tb_tt_move passes: every moved frame at its first new dispatch or as RC of the new bank,
+  nothing on a channel it was not due on, ``tt_flush`` 0 on both channels.
+* tb_pcf_rc_jitter passes: worst RC jitter 114.9 us of 163.0 us; 18 INs behind an RC frame
+  (waits up to 11.9 us), each with the wait in tc (within 5 ns); at most 82 ns after the line
+  end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
+* tb_sm_dispatch fails on one point: the IN of the integration cycle is requested at the
+  origin's own pulse and leaves about 10 us after its slot, which had passed when integration
+  set the origin (its tc then exceeds MAX_TX_DELAY: every receiver must refuse it). Otherwise
+  IN start error 4.5 ns (XGMII), 5.4 ns (GMII); 5 INs behind a BE frame, tc within 5 ns; at the
+  peers within 26 ns; the permanence log in order; synchronized within 23 ns. tb_pcf_rc_jitter
+  prints the same IN without judging it (``opt pcf_past_slot``).
+* unit_tt_sched fails 21 checks, all on PCF start times: a waiting PCF starts later than the
+  bench's follow limit after the real line end (10G 110 ns, 1G 662 ns, 100M 5.8 us), or late
+  although the line was free at its dispatch (10G up to 108 ns, 100M up to 3.2 us), since its
+  launch follows the projected line end (a limit in units/sched.rst). Its tc matches its real
+  start within 1 ns in all 27 waits; no guard, priority or stall failure.
+
+Before the buffer's change tb_tt_move failed: at each switch the VL 5 frame written after its
+last old dispatch was flushed (missing on ch1 at 188.7 us and on ch0 at 308.7 us), the VL 6
+frame due as RC of bank 1 was never sent, and the widened VL 9's frame left on ch0 only;
+``tt_flush`` read 2 on ch0 and 3 on ch1.
+Before the scheduler's change tb_pcf_rc_jitter failed: the slot reaches the scheduler at the
+integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frames, and 15 INs
+left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
+saw no IN wait; the unit bench failed on guards held for PCFs and tc.
 
 Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
 18 ns behind with the compression masters, whose points include the block's own IN (a bias
 of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
-Run times on a loaded 8-core machine: tb_tt_move 15 s, tb_sm_dispatch 35 s,
-tb_pcf_rc_jitter 33 s (flight), unit_tt_sched 28 s.
+Run times on a loaded 8-core machine: tb_tt_move 10 s, tb_sm_dispatch 25 s,
+tb_pcf_rc_jitter 34 s (flight), unit_tt_sched 28 s.
 
 The flight configuration runs tb_pcf_rc_jitter because the bench's 256 cells cannot hold ten
 maximum frames beside the RX reservations: a writer held back by its pool makes the frames
@@ -481,7 +489,7 @@ GMII; after the second stop the first TT frame on MII is 485 ns late. tb_phy_dea
 first two frames on XGMII after the boundary (500 ns and 2.5 us after it) are lost uncounted;
 the cut frame itself ends as a PHY error after the mux's stuck-frame limit. Run time 15 to 32 s
 each, the build shared.
-=======
+
 Synchronization-client cycles, commit re-check and counter load
 ---------------------------------------------------------------
 
@@ -694,6 +702,47 @@ TT windows and SN rule sets of two banks in the same frame at the top level (the
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
 
+Buffer manager unit bench: TT frames across a commit
+----------------------------------------------------
+
+Unit bench ``dv/unit/buf_mgr`` (``unit_buf_mgr``, ``unit_buf_mgr_flight``). Its model follows the
+commit rule of ``units/buf.rst``: a pop marked ``nb`` while armed settles the VL against the
+shadow bank (unstarted frames copied to the channels it adds, then *moved*: an old-bank pop
+misses on them); at the swap every VL is settled against the new active bank. The bench's
+scheduler stand-in sends ``nb`` = 0 unless a phase asks for it, and its shaper takes RC
+descriptors of moved TT frames beside the RC writer's. A hit the model does not expect is
+reported and dropped with a command, so one fault does not leak cells into later phases.
+Each directed frame is also checked against the channels it should go out on, written by hand.
+
+=========================  ==========================================================  ======
+phase                      cases (old bank -> new)                                     review
+=========================  ==========================================================  ======
+bank swap sweep            no pops before the swap: TT -> invalid flushed (1 + 1);     T5, R3
+                           TT -> RC sent as RC on both channels; {0,1} -> {0}: ch1
+                           copy released without count; tx_en off and unchanged VLs
+                           sent on both
+commit with TT frames      armed commit: {0} -> {1} with nb pops on ch1 before the     T5, R1,
+                           swap and an old-bank miss on ch0; {0} -> {0,1} with one     [TT
+                           started and one unstarted frame, by nb pop and at the       frames
+                           swap (one frame admitted while armed); {0,1} -> {0} with    across
+                           a started frame (ch1 flushed); TT -> RC2 {0,1} (nb pop      a
+                           misses); TT -> invalid, BE, mask 0 (all flushed);           commit]
+                           unchanged VL with an nb pop; new-bank pops before and
+                           after the post-swap pass reaches the VL. tt_flush 3 + 5
+=========================  ==========================================================  ======
+
+Results at this writing, on main's design: both fail with one error each, the same fault. VL 50
+goes {0} -> {0,1}; its unstarted frame b is popped on ch1 by a new-bank dispatch right after
+the swap (a triggered settle copies it there) and sent; when the post-swap pass reaches VL 50
+it copies b to ch1 again, and the next ch1 pop of VL 50 hits it (bench seed 5 at cycle 59118,
+head 177 length 62; flight seed 9 at cycle 109943): b would go out twice on ch1. The rule's
+table sets *moved* after an append at the swap too ("as before"), which would make the second
+settle leave it. Every other check passes, counters included.
+
+Not covered: a started frame of a VL that becomes RC (the model flushes every copy left; the
+table reads "copies on channels not in N's mask"); appends into a full ring or onto a disabled
+channel; a commit armed before the previous pass ends.
+
 Redundancy manager unit bench
 -----------------------------
 
@@ -720,28 +769,18 @@ events per VL against the drops. Arbitration: a channel may be taken while a low
 only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
 verdict worked out by hand that the model must agree with.
 
-=======================  ========  =============================================  ============
-test                     config    what                                           review
-=======================  ========  =============================================  ============
-unit_redundancy          bench,    1..127 ahead (127, 128, 254, across the wrap,  R2, T10,
-                         flight    from SN 0); SKEW_MAX edge to the ns; SN 0      S1, [idle
-                                   rule on its own deadline; fresh by tag, SN 0   VL expiry]
-                                   after a tag change; deliver-all with the
-                                   channel; BE; same-cycle ties (ch 0 wins, ch 1
-                                   without ch 0), different VLs in one cycle;
-                                   SN 250..255, 1..5 with a loss on one channel;
-                                   TRANSITION (deliver-all of either bank, the
-                                   smaller SKEW_MAX); 600 s of silence in 200 s
-                                   steps with a sweep pass after each: a late
-                                   copy and an SN-0 restart are delivered, their
-                                   next copies are not; 256 times (flight 16) a
-                                   frame 474 s after its deadline at a random
-                                   phase of the sweep, copies after it must drop;
-                                   8,000 random frames over 8 VLs with channel
-                                   latencies up to 20 us, losses, restarts, tag
-                                   changes, ingress fresh flags, host SKEW reads,
-                                   backpressure and a reset under traffic
-=======================  ========  =============================================  ============
+``unit_redundancy`` (bench) and ``unit_redundancy_flight`` (flight) cover R2, T10, S1 and the
+idle-VL expiry of stored deadlines:
+
+* 1..127 ahead (127, 128, 254, across the wrap, from SN 0); the SKEW_MAX edge to the ns; the SN 0
+  rule on its own deadline; fresh by tag, SN 0 after a tag change; deliver-all with the channel;
+  BE; same-cycle ties (ch 0 wins, ch 1 without ch 0), different VLs in one cycle; SN 250..255,
+  1..5 with a loss on one channel; TRANSITION (deliver-all of either bank, the smaller SKEW_MAX).
+* 600 s of silence in 200 s steps with a sweep pass after each: a late copy and an SN-0 restart
+  are delivered, their next copies are not; 256 times (flight 16) a frame 474 s after its
+  deadline at a random phase of the sweep, copies after it must drop.
+* 8,000 random frames over 8 VLs with channel latencies up to 20 us, losses, restarts, tag
+  changes, ingress fresh flags, host SKEW reads, backpressure and a reset under traffic.
 
 Results at this writing: unit_redundancy and unit_redundancy_flight pass (4 s and 8 s to run,
 about 40 s to build each). Sensitivity, private runs on altered copies of km_redundancy without
@@ -749,10 +788,8 @@ its checker: no expiry mark fails the two 600 s cases; a mark written over a del
 check) fails twice in the 256 after-jump frames; a mark not cleared by a delivery fails the
 copy right after the late one; highest channel first fails the ties and the arbitration check.
 
-Open point: doc/units/rx.rst lists the incoming fresh flag among the causes of fresh state. The
-bench follows R2 and the interpretation above (only the first copy is delivered): a later
-channel's copy whose own ingress state was fresh is redundant. The design behaves so; under the
-literal reading every second channel's copy after a reset or a tag change would be delivered.
+The per-channel ingress fresh flag does not make the redundancy state fresh: only the first
+copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
