@@ -41,6 +41,7 @@ package km_sch_pkg;
     km_cell_t       head;
     km_len_t        len;
     km_vl_idx_t     vl;
+    logic           nb;      // TT: staged from the armed bank, goes at its port rate
     km_pcf_fields_t pcf;
   } held_t;
 

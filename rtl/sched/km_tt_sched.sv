@@ -11,6 +11,7 @@ module km_tt_sched
     input  km_regs_t                                       host_all_regs_i,
     input  km_bank_t                                       host_all_bank_i,
     input  km_rate_e                                       host_sch_rate_i,
+    input  km_rate_e                                       host_sch_rate_next_i,     // armed bank's
     input  km_time_t                                       time_all_time_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  km_tbus_req_t                                   host_all_tbus_i,
@@ -129,6 +130,7 @@ module km_tt_sched
   km_ttmode_e                  pend_mode_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
+  logic                        stage_nb;  // the walk's entry is of the armed bank
   logic                        pend_vld;
   logic                        stage_due;
   logic                        pop_issue;
@@ -152,6 +154,7 @@ module km_tt_sched
   assign stage_skip = stage_due && !time_all_time_i.sync_ok;
   assign ent_take = pop_issue || stage_skip;
   assign pop_done = pend_vld && buf_sch_ttpop_rsp_vld_i;
+  assign stage_nb = host_all_bank_i.armed && (ent_bank != host_all_bank_i.active);
 
   assign sch_buf_ttpop_vld_o = pop_state_q == POP_REQ;
   assign sch_buf_ttpop_o = '{vl: pend_vl_q, nb: pend_nb_q};
@@ -175,7 +178,7 @@ module km_tt_sched
             pend_t_q    <= ent_t;
             pend_mode_q <= ent_mode;
             pend_vl_q   <= ent_vl;
-            pend_nb_q   <= host_all_bank_i.armed && (ent_bank != host_all_bank_i.active);
+            pend_nb_q   <= stage_nb;
           end
         end
         POP_REQ: begin
@@ -216,6 +219,7 @@ module km_tt_sched
             head: buf_sch_ttpop_rsp_i.head,
             len: buf_sch_ttpop_rsp_i.len,
             vl: pend_vl_q,
+            nb: pend_nb_q,
             pcf: '0
         };
       end else if (slot_fire) begin
@@ -226,6 +230,7 @@ module km_tt_sched
             head: '0,
             len: km_len_t'(PCF_LEN),
             vl: '0,
+            nb: 1'b0,
             pcf: sync_sch_slot_i.f
         };
       end
@@ -236,6 +241,7 @@ module km_tt_sched
   // ---------------------------------------------------------------- held list
   logic held_vld;
   held_t held;
+  km_rate_e held_rate;  // rate the held head is sent at
   guard_t held_res;
   guard_t held_pre;
   guard_t held_all;
@@ -262,6 +268,10 @@ module km_tt_sched
       .pcf_vld_o  (held_pcf_vld),
       .pcf_t_o    (held_pcf_t)
   );
+
+  // A TT frame of the armed bank goes at that bank's rate, to the new adapter, so it can wait
+  // there for its launch while the old adapter drains [T7]; after the swap both rates agree.
+  assign held_rate = (!held.is_pcf && held.nb) ? host_sch_rate_next_i : rate;
 
   // ---------------------------------------------------------------- commit boundary
   guard_t commit_bnd;
@@ -304,6 +314,7 @@ module km_tt_sched
       .clk              (clk),
       .rst_n            (rst_n),
       .rate_i           (rate),
+      .held_rate_i      (held_rate),
       .now_i            (now),
       .path_lat_i       (host_all_regs_i.path_lat),
       .fill_i           (phy_sch_fill_i),
@@ -473,7 +484,7 @@ module km_tt_sched
       .now_i        (now),
       .push_i       (go_held),
       .push_t_i     (launch_t),
-      .push_rate_i  (rate),
+      .push_rate_i  (held_rate),
       .room_o       (launch_room),
       .step_o       (launch_step),
       .gray_o       (sch_phy_launch_gray_o)
@@ -519,7 +530,8 @@ module km_tt_sched
       case (tx_state_q)
         TX_IDLE: begin
           if (go_held || go_drop || go_lower) begin
-            frame_rate_q  <= rate;  // rate changes only at frame boundaries
+            // rate changes only at frame boundaries; a held frame keeps its bank's rate
+            frame_rate_q  <= go_held ? held_rate : rate;
             frame_hold_q  <= go_held;
             frame_lower_q <= go_lower;
           end
