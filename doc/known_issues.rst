@@ -36,6 +36,9 @@ Not covered by a project test
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
 * Diagnostic frame and interrupts: no top-level test.
+* A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
+  checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
+  unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
 * unit_tt_sched on seeds 3/9 (not the make test seeds 5/15) fails one check: a PREEMPT frame
   pushed 250 ns ahead of its projected start; the bench's upper projection rounds differently
   from the whole-ns rule, and the bench before this round's PCF changes fails the same way.

@@ -268,6 +268,7 @@ module tb_tt_sched;
       .host_all_regs_i        (regs),
       .host_all_bank_i        (bank),
       .host_sch_rate_i        (host_rate),
+      .host_sch_rate_next_i   (host_rate),  // next rate = active: the new-bank rate tag is checked at top level
       .time_all_time_i        (tm),
       .host_all_tbus_i        (tbus_req),
       .sch_host_tbus_o        (tbus_rsp),
