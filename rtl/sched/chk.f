@@ -1,4 +1,5 @@
 rtl/sched/km_sch_held_chk.sv
+rtl/sched/km_sch_next_in_chk.sv
 rtl/sched/km_sch_preempt_chk.sv
 rtl/sched/km_sch_cmt_chk.sv
 rtl/sched/km_tt_sched_chk.sv

@@ -1,6 +1,7 @@
 rtl/sched/km_sch_pkg.sv
 rtl/sched/km_sch_dur.sv
 rtl/sched/km_sch_held.sv
+rtl/sched/km_sch_next_in.sv
 rtl/sched/km_sch_walk.sv
 rtl/sched/km_sch_pcf_tx.sv
 rtl/sched/km_sch_launch.sv

@@ -22,8 +22,8 @@ module km_sch_proj
     input  guard_t                             held_res_i,
     input  guard_t                             held_pre_i,
     input  guard_t                             held_all_i,
-    input  logic       [     HELD_N-1:0]       held_pcf_vld_i,     // PCFs in the held list
-    input  tcmp_t      [     HELD_N-1:0]       held_pcf_t_i,
+    input  logic       [       HELD_N:0]       held_pcf_vld_i,     // held PCFs and the next IN
+    input  tcmp_t      [       HELD_N:0]       held_pcf_t_i,
     input  logic                               pend_vld_i,
     input  tcmp_t                              pend_t_i,
     input  km_ttmode_e                         pend_mode_i,
@@ -104,8 +104,10 @@ module km_sch_proj
 
   // A PCF is not guarded, so a lower frame may push it late, and it may then push a later TT
   // frame late. Each guard therefore comes forward by the line time (with the lane pad of the
-  // frame after it) of every held PCF before it: count them here, subtract in the fit compare.
-  localparam int PCF_CNT_W = $clog2(HELD_N + 1);
+  // frame after it) of every held PCF before it, and of the next IN not yet handed over: count
+  // them here, subtract in the fit compare.
+  localparam int PCF_N = HELD_N + 1;
+  localparam int PCF_CNT_W = $clog2(PCF_N + 1);
 
   guard_t                 gres_d_q;
   guard_t                 gpre_d_q;
@@ -121,22 +123,22 @@ module km_sch_proj
   guard_t                 gall_adj_q;
 
   // PCFs strictly before t: on equal times TT goes first [T4]
-  function automatic logic [PCF_CNT_W-1:0] pcf_before(tcmp_t t, logic [HELD_N-1:0] vld,
-                                                      tcmp_t [HELD_N-1:0] pcf_t);
+  function automatic logic [PCF_CNT_W-1:0] pcf_before(tcmp_t t, logic [PCF_N-1:0] vld,
+                                                      tcmp_t [PCF_N-1:0] pcf_t);
     logic [PCF_CNT_W-1:0] n;
     n = '0;
-    for (int i = 0; i < HELD_N; i++) begin
+    for (int i = 0; i < PCF_N; i++) begin
       n = n + PCF_CNT_W'(vld[i] && !t_ge(pcf_t[i], t));
     end
     return n;
   endfunction
 
   // n x (PCF line time + lane pad) per rate, a constant table
-  typedef logic [HELD_N:0][NUM_RATE-1:0][LAT_W-1:0] span_table_t;
+  typedef logic [PCF_N:0][NUM_RATE-1:0][LAT_W-1:0] span_table_t;
 
   function automatic span_table_t span_table();
     span_table_t table_v;
-    for (int n = 0; n <= HELD_N; n++) begin
+    for (int n = 0; n <= PCF_N; n++) begin
       for (int r = 0; r < NUM_RATE; r++) begin
         table_v[n][r] = LAT_W'(n * (int'(MIN_DUR_NS[r]) + int'(LANE_PAD_NS[r])));
       end

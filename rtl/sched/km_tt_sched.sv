@@ -258,6 +258,30 @@ module km_tt_sched
       .pcf_t_o    (held_pcf_t)
   );
 
+  // ---------------------------------------------------------------- next IN (SM role)
+  logic  [HELD_N:0] guard_pcf_vld;  // held PCFs and the next IN, in front of the guards
+  tcmp_t [HELD_N:0] guard_pcf_t;
+  logic             next_in_chg;
+
+  km_sch_next_in #(
+      .CH    (CH),
+      .HELD_N(HELD_N)
+  ) u_next_in (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .host_all_regs_i(host_all_regs_i),
+      .time_all_time_i(time_all_time_i),
+      .now_i          (now),
+      .head_pcf_i     (held_vld && held.is_pcf),
+      .head_t_i       (held.t),
+      .pop_i          (go_held),
+      .held_pcf_vld_i (held_pcf_vld),
+      .held_pcf_t_i   (held_pcf_t),
+      .pcf_vld_o      (guard_pcf_vld),
+      .pcf_t_o        (guard_pcf_t),
+      .chg_o          (next_in_chg)
+  );
+
   // ---------------------------------------------------------------- commit boundary
   guard_t commit_bnd;
 
@@ -310,8 +334,8 @@ module km_tt_sched
       .held_res_i       (held_res),
       .held_pre_i       (held_pre),
       .held_all_i       (held_all),
-      .held_pcf_vld_i   (held_pcf_vld),
-      .held_pcf_t_i     (held_pcf_t),
+      .held_pcf_vld_i   (guard_pcf_vld),
+      .held_pcf_t_i     (guard_pcf_t),
       .pend_vld_i       (pend_vld),
       .pend_t_i         (pend_t_q),
       .pend_mode_i      (pend_mode_q),
@@ -356,7 +380,7 @@ module km_tt_sched
   logic              armed_d_q;
 
   assign dirty = ins_vld_q || go_held || go_lower || go_drop || ent_take || pop_done ||
-                 (ent_vld != ent_vld_d_q) || rate_chg || abort_go ||
+                 (ent_vld != ent_vld_d_q) || rate_chg || abort_go || next_in_chg ||
                  (host_all_bank_i.armed != armed_d_q);
   assign settled = (dirty_q == '0) && !ins_vld_q && !ent_take && !pop_done;
 
