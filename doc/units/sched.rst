@@ -28,6 +28,7 @@ module         does
 ============== ==================================================================================
 km_sch_walk    dispatch RAMs (offset; mode and VL), counts, table bus, the walk one entry ahead
 km_sch_held    held list: sorted insert in one cycle, pop of the head, earliest guard per kind
+km_sch_next_in next IN in the SM role, counted in front of the guards until its slot is held
 km_sch_dur     line time of one frame at a rate: (8 + max(len, 60) + 4 + 12) x byte time
 km_sch_proj    guards, line_now and line_free, projected ends, fits, held head due / no-fit,
                PCF launch and wait
@@ -80,9 +81,27 @@ the partly idle IFG word left in the packer; one byte covers the PHY clock phase
 ``max(proj_start, dispatch)`` and sets ``line_free`` to its end [T2]. Word time in 1/16 ns
 (103, 1024, 10240), byte time in 1/256 ns (205, 2048, 20480), both rounded up.
 
-Every guard (RESERVE, PREEMPT, any) comes forward by ``n x span``: ``n`` held PCFs before it
+Every guard (RESERVE, PREEMPT, any) comes forward by ``n x span``: ``n`` PCFs before it
 (TT first on equal times), ``span`` = a PCF's line time plus the lane pad (75, 736, 7360 ns).
-A lower frame may push those PCFs late, and they must still end before the TT frame.
+A lower frame may push those PCFs late, and they must still end before the TT frame. ``n``
+counts the held PCFs and the next IN, whose slot the sync engine hands over only after the
+cycle pulse, later than a lower frame may start (``km_sch_next_in``):
+
+::
+
+  on    = en, ch_en, role SM, ic_valid, sync_ok       as the engine requests IN
+  this  = ic_start + sm_dispatch                      as km_sync_tx computes the slot
+  next  = this, or this + ic_dur once this has passed or its PCF has left for the line
+  count = on and no held PCF at next                  its slot held: counted as held, once
+
+Four cycles behind the time base; the held PCFs pass through one register beside it, so a
+slot is counted once while it enters or leaves the held list, and a change restarts the settle
+count. An IN counted but not sent (sync lost, role or registers changed) only holds lower
+frames back.
+
+CS and CA need no such step: the engine sends them only out of sync, when no TT frame is
+staged, at least ``lead`` ahead, after every frame staged before the loss, so no TT frame
+follows them.
 
 PCF. A PCF has no guard: a lower frame may start although it is still on the line at the
 PCF's dispatch. Once due, the PCF goes ahead of every lower frame not yet started and never
@@ -143,9 +162,10 @@ path (about 200 ns at 10 Gbit/s); ``hol_timeout`` 0 turns the HOL drop off.
 
 Limits:
 
-- A held PCF brings guards forward only from the cycle it is handed over: a slot handed over
-  after a lower frame started can make a RESERVE or PREEMPT entry just after it late. Slots
-  should still come at least one longest frame at the port rate before their dispatch.
+- The next IN is counted from the cycle ``sync_ok`` rises: a lower frame started before can push
+  the first IN after integration, and a TT entry staged just after it, late. A slot requested
+  just before a loss of sync is still handed over; the settle after the count drops covers
+  the cycles until it is held, unless the held list is full.
 - A late PCF's wait is measured from the projected line end, so it includes the projection's
   margins (FIFO fill, path latency, 48 ns, the pad, an abort tail): in the unit bench it
   started up to 0.12 us after the real line end at 10G, 0.66 us at 1G and 5.9 us at 100M (both
@@ -209,7 +229,8 @@ the commit boundary never after the true one (by multiply, checker only), an abo
 tracked frame at the MAC, once, one start per decision, output FIFO and credits of the shaper;
 a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
 still ahead when it is pushed and stepped in the first cycle its time is reached, and the tc
-bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``.
+bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``; the next IN counted
+neither beside its held slot nor after its PCF left, and never behind ``now``.
 Private smoke benches, not part of the suite, ran on both configurations with the checkers
 on: table load and read-back, RESERVE, PREEMPT with abort, SHUFFLE late, TT behind TT
 (``tt_late``), TT before PCF on equal times, a commit to the shadow bank at a named cycle, HOL
