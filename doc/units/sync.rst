@@ -74,7 +74,10 @@ is built: ic, own_membership, sync_priority, sync_domain, type and
 ``tc = tx_delay[ch][rate of ch] << 16``.
 
 * IN (SM in SYNC): requested at each ic_pulse, dispatch = ic_start + sm_dispatch, ic = that
-  cycle's number. sm_dispatch must exceed the scheduler's lead.
+  cycle's number. sm_dispatch must exceed the scheduler's lead. None is sent if the dispatch
+  has passed when it is computed: an origin set after it (integration at the permanence point)
+  opens a cycle whose IN cannot leave on time. The schedulers count the next IN in front of
+  their TT guards before its slot arrives (see km_tt_sched).
 * CS, CA: requested by the protocol (``uns_req``), dispatch = max(now + lead, line_free[c] of
   every enabled channel), one compare per cycle.
 
@@ -160,7 +163,7 @@ Assertions (``km_sync_proto_chk``): state encoding, one interrupt pulse per stat
 ``sync_ok`` from the state, SC states, nothing from FREE, corrections only in SYNC/STABLE, one
 per cycle and within ± precision, CS only from LISTEN to CS_WAIT and CA only from CS_WAIT to
 CA_WAIT (one-cycle requests), IN requests only from an SM in sync, origin and clear exclusive,
-trim range.
+trim range. ``km_sync_tx_chk``: PCF slots stable until taken, no IN slot for a passed dispatch.
 
 Verification
 ------------

@@ -1,6 +1,6 @@
 // PCF transmit: one slot per enabled channel into the schedulers, dispatch time fixed before the
-// PCF is built. IN at ic_start + sm_dispatch; CS and CA at the first time at least lead ahead at
-// which every enabled channel's line is free. tc = static send delay of the port at its rate.
+// PCF is built. IN at ic_start + sm_dispatch, none if that has passed; CS and CA at the first time
+// at least lead ahead at which every enabled channel's line is free. tc = static send delay.
 module km_sync_tx
   import km_pkg::*;
   import km_sync_pkg::*;
@@ -23,10 +23,11 @@ module km_sync_tx
 
   localparam int TC_FRAC_W = 16;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     T_IDLE,
     T_IN_LO,    // ic_start + sm_dispatch, low half
     T_IN_HI,
+    T_IN_CHK,   // drop an IN whose dispatch has passed
     T_LEAD_LO,  // now + lead, low half
     T_LEAD_HI,
     T_MAX,      // max over the enabled channels' line-free times, one per cycle
@@ -106,8 +107,11 @@ module km_sync_tx
         end
         T_IN_HI: begin
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
-          state_q    <= T_LOAD;
+          state_q    <= T_IN_CHK;
         end
+        // An origin set after the slot (integration at the permanence point) opens a cycle whose
+        // IN can no longer leave at its dispatch.
+        T_IN_CHK: state_q <= km_time_ge(dispatch_q, time_i.ns) ? T_LOAD : T_IDLE;
         T_LEAD_HI: begin
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
           max_idx_q  <= '0;
@@ -118,9 +122,9 @@ module km_sync_tx
           if (last_ch) state_q <= T_LOAD;
           else max_idx_q <= max_idx_q + 1'b1;
         end
-        T_LOAD:  state_q <= T_WAIT;
-        T_WAIT:  if (slots_free) state_q <= T_IDLE;
-        default: state_q <= T_IDLE;
+        T_LOAD:   state_q <= T_WAIT;
+        T_WAIT:   if (slots_free) state_q <= T_IDLE;
+        default:  state_q <= T_IDLE;
       endcase
     end
   end
