@@ -1,6 +1,6 @@
 // PCF transmit: one slot per enabled channel into the schedulers, dispatch time fixed before the
-// PCF is built. IN at ic_start + sm_dispatch, none if that has passed; CS and CA at the first time
-// at least lead ahead at which every enabled channel's line is free. tc = static send delay.
+// PCF is built. IN at ic_start + sm_dispatch; CS and CA at the first time at least lead ahead at
+// which every enabled channel's line is free. tc = static send delay of the port at its rate.
 module km_sync_tx
   import km_pkg::*;
   import km_sync_pkg::*;
@@ -27,7 +27,7 @@ module km_sync_tx
     T_IDLE,
     T_IN_LO,    // ic_start + sm_dispatch, low half
     T_IN_HI,
-    T_IN_CHK,   // drop an IN whose dispatch has passed
+    T_IN_CHK,   // a slot already passed sends no IN
     T_LEAD_LO,  // now + lead, low half
     T_LEAD_HI,
     T_MAX,      // max over the enabled channels' line-free times, one per cycle
@@ -109,9 +109,9 @@ module km_sync_tx
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
           state_q    <= T_IN_CHK;
         end
-        // An origin set after the slot (integration at the permanence point) opens a cycle whose
-        // IN can no longer leave at its dispatch.
-        T_IN_CHK: state_q <= km_time_ge(dispatch_q, time_i.ns) ? T_LOAD : T_IDLE;
+        // Integration may set the cycle origin back past this cycle's dispatch time: that IN
+        // would leave late with a transparent clock beyond MAX_TX_DELAY, so it is not sent.
+        T_IN_CHK: state_q <= km_time_ge(time_i.ns, dispatch_q) ? T_IDLE : T_LOAD;
         T_LEAD_HI: begin
           dispatch_q <= {base_q[63:32] + 32'(carry_q), sum_lo_q};
           max_idx_q  <= '0;
