@@ -75,7 +75,8 @@ is built: ic, own_membership, sync_priority, sync_domain, type and
 
 * IN (SM in SYNC): requested at each ic_pulse, dispatch = ic_start + sm_dispatch, ic = that
   cycle's number. sm_dispatch must exceed the scheduler's lead. An IN whose dispatch time has
-  passed when it is built (integration set the origin back) is not sent.
+  passed when it is built (integration set the origin back) is not sent. The schedulers count
+  the next IN in front of their TT guards before its slot arrives (see km_tt_sched).
 * CS, CA: requested by the protocol (``uns_req``), dispatch = max(now + lead, line_free[c] of
   every enabled channel), one compare per cycle.
 
@@ -161,7 +162,7 @@ Assertions (``km_sync_proto_chk``): state encoding, one interrupt pulse per stat
 ``sync_ok`` from the state, SC states, nothing from FREE, corrections only in SYNC/STABLE, one
 per cycle and within ± precision, CS only from LISTEN to CS_WAIT and CA only from CS_WAIT to
 CA_WAIT (one-cycle requests), IN requests only from an SM in sync, origin and clear exclusive,
-trim range.
+trim range. ``km_sync_tx_chk``: PCF slots stable until taken, no IN slot for a passed dispatch.
 
 Verification
 ------------
