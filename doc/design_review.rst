@@ -22,7 +22,9 @@ run that exercises the case; "none yet" means no such test exists today (listed 
        ever; after a rate change the new adapter sees stale steps and releases frames early.
      - Exactly one launch event per held frame at dispatch − LAUNCH_COMP, sync or not; launch
        counts per adapter, counting only frames routed to it.
-     - unit_tt_sched (one launch step per held frame on its adapter, also after sync_ok drops); no top-level test
+     - unit_tt_sched (one launch step per held frame on its adapter, also after sync_ok drops),
+       tb_sync_loss_launch (held frames leave once at dispatch across a sync loss; no early
+       release after rate changes)
    * - T2
      - C
      - Line-end projection from now + idle latency runs 32 ns or more early with a full FIFO or
@@ -41,7 +43,8 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - PCF due at 1,000 ns and TT at 1,100 ns both behind a BE frame; TT pushed first leaves early
        and the PCF late with a wrong transparent clock.
      - Held frames pushed in dispatch-time order; TT first only on equal times.
-     - unit_tt_sched (dispatch order, TT before PCF only on equal times); no top-level test
+     - unit_tt_sched (dispatch order, TT before PCF only on equal times), tb_pcf_tt_order (PCF
+       and RESERVE slots 100-800 ns apart under RC and BE load, both orders and equal times)
    * - T5
      - C
      - Channel mask read at admission and again at release under a new bank: cells freed while
@@ -231,7 +234,8 @@ them then). Each held for the plan; the fix is in the design and the specificati
      - A clock monitor per PHY clock (dead after 256 ns without an edge); a dead transmit
        adapter takes and drops the MAC's words, the mux can switch, and the adapter is flushed
        when its clock returns; a dead receive adapter ends its open frame with an error.
-     - tb_phy_dead_tx, tb_phy_dead_rx
+     - tb_phy_dead_tx (also a TT frame staged for the new bank leaves at its new rate),
+       tb_phy_dead_rx
    * - N4
      - C
      - A TT VL moves from channel 0 to channel 1 at a commit; its frame written after the last
@@ -256,4 +260,5 @@ them then). Each held for the plan; the fix is in the design and the specificati
      - PCFs are not guarded: a PCF launches at the later of its slot and the projected line-free
        time and adds the wait to its transparent clock; RESERVE and PREEMPT guards count the
        line time of every PCF before them.
-     - tb_pcf_rc_jitter, tb_pcf_tt_order, tb_sm_dispatch, unit_tt_sched, formal_sch_held
+     - tb_pcf_rc_jitter, tb_pcf_tt_order (also the next IN counted before its slot is handed
+       over), tb_sm_dispatch, unit_tt_sched, formal_sva_sch_held and ``make formal`` (sch_held)
