@@ -25,7 +25,9 @@ and counters.
 - Receive MAC: start on lane 0 or 4, FCS, runt, oversize and PHY-error checks, SFD time stamp,
   PAUSE decode.
 - PHY interface per channel: XGMII, GMII and MII adapters with their own clock crossings, rate
-  per port switched at a frame boundary, launch hold for TT and PCF frames.
+  per port switched at a frame boundary (receive keeps the old adapter open for TRANSITION),
+  launch hold for TT and PCF frames, a monitor per PHY clock so that a stopped clock cannot
+  hang the port.
 - Time base with fractional increment, rate trim and slew-limited correction; integration and
   communication cycle counters.
 - Synchronization engine: PCF transmit and acceptance, transparent clock, permanence queue and
@@ -33,12 +35,15 @@ and counters.
   detection.
 - TT scheduler per channel: two-bank dispatch tables, reservation (length-aware guard),
   shuffling and preemption (abort and requeue), arbitration TT > RC0..RC3 > BE, HOL time-out,
-  one launch event per held frame.
+  one launch event per held frame; PCFs without a guard, launched when the line is free with the
+  wait in their transparent clock; frames of an armed bank sent at its port rate.
 - RC shaper: per-VL queues and BAG eligibility sweep, BAG state kept across a table switch.
-- Ingress filter: VL lookup, MFS, acceptance windows, GCRA policing, SN integrity per VL and
-  channel, station filter; redundancy manager with first-valid-wins or deliver-all.
+- Ingress filter: VL lookup, MFS, acceptance windows, GCRA policing on a base time checked with
+  each bank's BAG, SN integrity per VL and channel, station filter; redundancy manager with
+  first-valid-wins or deliver-all; stored per-VL times expire before the 40-bit compares alias.
 - Frame buffer: two-bank packet SRAM, cell chains, pools with reservations, replication to every
-  channel of a frame's mask, per-channel queues and limits.
+  channel of a frame's mask, per-channel queues and limits; at a commit, TT frames not yet sent
+  move to the new bank's channels or class.
 - Host interface: Wishbone B4 pipelined slave, Avalon-ST per class and direction, shadow-bank
   loading, commit with image CRC and checks, named target cycle and TRANSITION, interrupts.
 - Statistics: per-port counters in flops, per-VL counters in RAM, diagnostic frame.
@@ -82,6 +87,7 @@ named) and `make synth`. Targets are the requirements' figures.
 | TT start of frame against its scheduled time, XGMII, media reservation, full RC and BE load | 3.3 ns worst over 10,080 frames | 16 ns | `make test`, tb_tx_tt_10g |
 | same on GMII | 4.5 ns worst over 10,016 frames | 24 ns | `make test`, tb_tx_tt_1g |
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.9 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
+| RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, clk_core at +100 ppm | 11.7 ns | 40 ns | `make test`, tb_sync_sc |
 | commits under TT, RC and BE traffic with port-rate changes, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 53 commits (plus 2 late and 1 bad-CRC commits refused) | 50 | `make test`, tb_commit |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +453.9 ps worst (synthesizable RTL as landed) | ≥ 0 at 2 ns | `make synth` |
