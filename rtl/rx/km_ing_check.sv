@@ -18,10 +18,6 @@ module km_ing_check
   localparam int SN_CYCLE = 255;  // SN runs 1..255, then 1 again; 0 marks a sender restart
   // One sweep read per SWEEP_GAP cycles: a pass takes SWEEP_GAP * NUM_VL cycles (33 us flight)
   localparam int SWEEP_GAP = 16;
-  localparam int GAP_W = $clog2(SWEEP_GAP);
-  localparam km_vl_idx_t VL_LAST = km_vl_idx_t'(NUM_VL - 1);
-  // top bits of now - B: 2^38 <= age < 2^39 ns (275 to 550 s), marked before compares alias
-  localparam logic [1:0] AGE_EXPIRED = 2'b01;
 
   // Policing base B: t + JIT_r >= B + BAG_r passes rule set r, so a BAG change applies at once.
   typedef struct packed {
@@ -35,11 +31,11 @@ module km_ing_check
   // ---------------------------------------------------------------- c0: state read
   logic       state_ren;  // frame path, has the read port
   logic       sweep_ren;  // expiry sweep, free cycles only
-  km_vl_idx_t sweep_idx_q;
+  km_vl_idx_t sweep_idx;
   km_vl_idx_t state_raddr;
   rx_state_t  state_rdata;
   assign state_ren   = eof_vld_i && eof_i.ctx.is_vl;
-  assign state_raddr = state_ren ? eof_i.ctx.vl : sweep_idx_q;
+  assign state_raddr = state_ren ? eof_i.ctx.vl : sweep_idx;
 
   // ---------------------------------------------------------------- c1: RAM data, t - BAG terms
   logic                     c1_vld_q;
@@ -223,74 +219,31 @@ module km_ing_check
   assign state_wdata = '{tag: c4_tag_q, psn: c4_sn_q, base: c4_base_q};
 
   // ---------------------------------------------------------------- expiry sweep
-  // One VL per SWEEP_GAP cycles, read in a cycle the frame path leaves free (it waits at most
-  // one: frame reads are 8 cycles apart): x1 RAM data, x2 age, x3 mark expired unless the VL
-  // was written since the read. Only policing uses the flag; SN state is kept.
-  logic       [GAP_W-1:0] sweep_gap_q;
-  logic                   sweep_due_q;
-  logic                   x1_vld_q;
-  km_vl_idx_t             x1_vl_q;
-  logic                   x1_dirty_q;  // written since the read
-  logic                   x2_vld_q;
-  km_vl_idx_t             x2_vl_q;
-  logic                   x2_dirty_q;
-  ing_tcmp_t              x2_base_q;
-  logic       [      1:0] x2_age_top;  // top two bits of now - B
-  logic                   x3_vld_q;
-  km_vl_idx_t             x3_vl_q;
-  logic                   x3_dirty_q;
-  logic                   x3_old_q;
-  logic                   sweep_set;
+  // Reads in cycles the frame path leaves free (it waits at most one: frame reads are 8 cycles
+  // apart). Only policing uses the flag; SN state is kept.
+  logic       sweep_mark;
+  km_vl_idx_t sweep_vl;
+  logic       sweep_set;
 
-  assign sweep_ren = sweep_due_q && !state_ren;
+  km_vl_expiry #(
+      .NUM_T    (1),
+      .SWEEP_GAP(SWEEP_GAP)
+  ) u_expiry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now_i     (now_i),
+      .busy_i    (state_ren),
+      .ren_o     (sweep_ren),
+      .idx_o     (sweep_idx),
+      .time_vld_i(1'b1),
+      .time_i    (state_rdata.base),
+      .wr_i      (c4_upd_q),
+      .wr_vl_i   (c4_vl_q),
+      .mark_o    (sweep_mark),
+      .mark_vl_o (sweep_vl)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_gap_q <= '0;
-      sweep_due_q <= 1'b0;
-      sweep_idx_q <= '0;
-    end else begin
-      sweep_gap_q <= sweep_gap_q + 1'b1;
-      sweep_due_q <= (sweep_due_q && !sweep_ren) || (sweep_gap_q == '1);
-      if (sweep_ren) sweep_idx_q <= (sweep_idx_q == VL_LAST) ? '0 : sweep_idx_q + 1'b1;
-    end
-  end
-
-  assign x2_age_top = 2'((now_i - x2_base_q) >> (TCMP_W - 2));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      x1_vld_q   <= 1'b0;
-      x1_vl_q    <= '0;
-      x1_dirty_q <= 1'b0;
-      x2_vld_q   <= 1'b0;
-      x2_vl_q    <= '0;
-      x2_dirty_q <= 1'b0;
-      x3_vld_q   <= 1'b0;
-      x3_vl_q    <= '0;
-      x3_dirty_q <= 1'b0;
-      x3_old_q   <= 1'b0;
-    end else begin
-      x1_vld_q   <= sweep_ren;
-      x1_vl_q    <= sweep_idx_q;
-      // a write in the read cycle is not in the read data
-      x1_dirty_q <= c4_upd_q && (c4_vl_q == sweep_idx_q);
-      x2_vld_q   <= x1_vld_q;
-      x2_vl_q    <= x1_vl_q;
-      x2_dirty_q <= x1_dirty_q || (c4_upd_q && (c4_vl_q == x1_vl_q));
-      x3_vld_q   <= x2_vld_q;
-      x3_vl_q    <= x2_vl_q;
-      x3_dirty_q <= x2_dirty_q || (c4_upd_q && (c4_vl_q == x2_vl_q));
-      x3_old_q   <= x2_age_top == AGE_EXPIRED;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (x1_vld_q) x2_base_q <= state_rdata.base;
-  end
-
-  assign sweep_set = x3_vld_q && x3_old_q && !x3_dirty_q && state_valid_q[x3_vl_q]
-      && !(c4_upd_q && (c4_vl_q == x3_vl_q));
+  assign sweep_set = sweep_mark && state_valid_q[sweep_vl];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +254,7 @@ module km_ing_check
         state_valid_q[c4_vl_q] <= 1'b1;
         expired_q[c4_vl_q]     <= 1'b0;
       end
-      if (sweep_set) expired_q[x3_vl_q] <= 1'b1;
+      if (sweep_set) expired_q[sweep_vl] <= 1'b1;
     end
   end
 

@@ -28,9 +28,6 @@ module km_redundancy
   // Expiry sweep: one state read per SWEEP_GAP cycles; deadlines 2^38 ns (275 s) past expire,
   // well before the wrap-safe compare aliases at 2^39.
   localparam int SWEEP_GAP = 16;
-  localparam int GAP_W = $clog2(SWEEP_GAP);
-  localparam km_vl_idx_t VL_LAST = km_vl_idx_t'(NUM_VL - 1);
-  localparam logic [1:0] AGE_EXPIRED = 2'b01;
 
   typedef logic [TCMP_W-1:0] tcmp_t;
 
@@ -124,7 +121,7 @@ module km_redundancy
   logic                    state_zero_wen;  // delivery of SN 0: zero_deadline written
   logic                    state_ren;
   logic                    sweep_ren;
-  km_vl_idx_t              sweep_idx_q;
+  km_vl_idx_t              sweep_idx;
   logic                    state_wen;
   km_vl_idx_t              state_waddr;
   red_state_t              state_wdata;
@@ -156,7 +153,7 @@ module km_redundancy
       .waddr(state_waddr),
       .wdata(state_wdata),
       .ren  (state_ren || sweep_ren),
-      .raddr(state_ren ? sel_desc.vl : sweep_idx_q),
+      .raddr(state_ren ? sel_desc.vl : sweep_idx),
       .rdata(state_rdata_r1)
   );
 
@@ -287,98 +284,33 @@ module km_redundancy
   assign state_wdata = state_new;
 
   // ---------------------------------------------------------------- expiry sweep
-  // One VL per SWEEP_GAP cycles, read when r0 leaves the port free: x1 RAM data, x2 age of each
-  // deadline, x3 mark it expired unless it was written since the read.
-  logic       [GAP_W-1:0] sweep_gap_q;
-  logic                   sweep_due_q;
-  logic                   x1_vld_q;
-  km_vl_idx_t             x1_vl_q;
-  logic                   x1_last_dirty_q;  // written since the read
-  logic                   x1_zero_dirty_q;
-  logic                   x2_vld_q;
-  km_vl_idx_t             x2_vl_q;
-  logic                   x2_last_dirty_q;
-  logic                   x2_zero_dirty_q;
-  tcmp_t                  x2_last_deadline_q;
-  tcmp_t                  x2_zero_deadline_q;
-  logic                   x2_zero_vld_q;
-  logic       [      1:0] x2_last_age_top;  // top two bits of now - deadline
-  logic       [      1:0] x2_zero_age_top;
-  logic                   x3_vld_q;
-  km_vl_idx_t             x3_vl_q;
-  logic                   x3_last_dirty_q;
-  logic                   x3_zero_dirty_q;
-  logic                   x3_last_old_q;
-  logic                   x3_zero_old_q;
-  logic                   sweep_last_set;
-  logic                   sweep_zero_set;
-  tcmp_t                  now;
+  // Reads when r0 leaves the port free; time 0 is the last delivery's deadline, time 1 the SN-0
+  // deadline (valid only once an SN 0 was delivered).
+  logic       [1:0] sweep_mark;
+  km_vl_idx_t       sweep_vl;
+  logic             sweep_last_set;
+  logic             sweep_zero_set;
 
-  assign now = time_all_time_i.ns[TCMP_W-1:0];
-  assign sweep_ren = sweep_due_q && !state_ren;
+  km_vl_expiry #(
+      .NUM_T    (2),
+      .SWEEP_GAP(SWEEP_GAP)
+  ) u_expiry (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .now_i     (time_all_time_i.ns[TCMP_W-1:0]),
+      .busy_i    (state_ren),
+      .ren_o     (sweep_ren),
+      .idx_o     (sweep_idx),
+      .time_vld_i({state_rdata_r1.zero_vld, 1'b1}),
+      .time_i    ({state_rdata_r1.zero_deadline, state_rdata_r1.last_deadline}),
+      .wr_i      ({state_zero_wen, state_wen}),
+      .wr_vl_i   (state_waddr),
+      .mark_o    (sweep_mark),
+      .mark_vl_o (sweep_vl)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_gap_q <= '0;
-      sweep_due_q <= 1'b0;
-      sweep_idx_q <= '0;
-    end else begin
-      sweep_gap_q <= sweep_gap_q + 1'b1;
-      sweep_due_q <= (sweep_due_q && !sweep_ren) || (sweep_gap_q == '1);
-      if (sweep_ren) sweep_idx_q <= (sweep_idx_q == VL_LAST) ? '0 : sweep_idx_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (x1_vld_q) begin
-      x2_last_deadline_q <= state_rdata_r1.last_deadline;
-      x2_zero_deadline_q <= state_rdata_r1.zero_deadline;
-      x2_zero_vld_q      <= state_rdata_r1.zero_vld;
-    end
-  end
-
-  assign x2_last_age_top = 2'((now - x2_last_deadline_q) >> (TCMP_W - 2));
-  assign x2_zero_age_top = 2'((now - x2_zero_deadline_q) >> (TCMP_W - 2));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      x1_vld_q        <= 1'b0;
-      x1_vl_q         <= '0;
-      x1_last_dirty_q <= 1'b0;
-      x1_zero_dirty_q <= 1'b0;
-      x2_vld_q        <= 1'b0;
-      x2_vl_q         <= '0;
-      x2_last_dirty_q <= 1'b0;
-      x2_zero_dirty_q <= 1'b0;
-      x3_vld_q        <= 1'b0;
-      x3_vl_q         <= '0;
-      x3_last_dirty_q <= 1'b0;
-      x3_zero_dirty_q <= 1'b0;
-      x3_last_old_q   <= 1'b0;
-      x3_zero_old_q   <= 1'b0;
-    end else begin
-      x1_vld_q        <= sweep_ren;
-      x1_vl_q         <= sweep_idx_q;
-      // a write in the read cycle is not in the read data
-      x1_last_dirty_q <= state_wen && (state_waddr == sweep_idx_q);
-      x1_zero_dirty_q <= state_zero_wen && (state_waddr == sweep_idx_q);
-      x2_vld_q        <= x1_vld_q;
-      x2_vl_q         <= x1_vl_q;
-      x2_last_dirty_q <= x1_last_dirty_q || (state_wen && (state_waddr == x1_vl_q));
-      x2_zero_dirty_q <= x1_zero_dirty_q || (state_zero_wen && (state_waddr == x1_vl_q));
-      x3_vld_q        <= x2_vld_q;
-      x3_vl_q         <= x2_vl_q;
-      x3_last_dirty_q <= x2_last_dirty_q || (state_wen && (state_waddr == x2_vl_q));
-      x3_zero_dirty_q <= x2_zero_dirty_q || (state_zero_wen && (state_waddr == x2_vl_q));
-      x3_last_old_q   <= x2_last_age_top == AGE_EXPIRED;
-      x3_zero_old_q   <= x2_zero_vld_q && (x2_zero_age_top == AGE_EXPIRED);
-    end
-  end
-
-  assign sweep_last_set = x3_vld_q && x3_last_old_q && !x3_last_dirty_q && state_valid_q[x3_vl_q]
-      && !(state_wen && (state_waddr == x3_vl_q));
-  assign sweep_zero_set = x3_vld_q && x3_zero_old_q && !x3_zero_dirty_q && state_valid_q[x3_vl_q]
-      && !(state_zero_wen && (state_waddr == x3_vl_q));
+  assign sweep_last_set = sweep_mark[0] && state_valid_q[sweep_vl];
+  assign sweep_zero_set = sweep_mark[1] && state_valid_q[sweep_vl];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,8 +323,8 @@ module km_redundancy
         last_expired_q[state_waddr] <= 1'b0;
       end
       if (state_zero_wen) zero_expired_q[state_waddr] <= 1'b0;
-      if (sweep_last_set) last_expired_q[x3_vl_q] <= 1'b1;
-      if (sweep_zero_set) zero_expired_q[x3_vl_q] <= 1'b1;
+      if (sweep_last_set) last_expired_q[sweep_vl] <= 1'b1;
+      if (sweep_zero_set) zero_expired_q[sweep_vl] <= 1'b1;
     end
   end
 

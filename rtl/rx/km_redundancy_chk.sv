@@ -28,10 +28,7 @@ module km_redundancy_chk
     // expiry sweep
     input logic                      sweep_ren,
     input logic                      sweep_due,
-    input km_vl_idx_t                sweep_idx,
-    input km_vl_idx_t                sweep_set_vl,
     input logic                      last_set,
-    input logic                      zero_set,
     input logic                      state_zero_wen,
     input logic         [NUM_VL-1:0] state_valid,
     input logic         [NUM_VL-1:0] last_expired,
@@ -75,63 +72,10 @@ module km_redundancy_chk
   a_old_lookup :
   assert property (@(posedge clk) disable iff (chk_rst) old_lookup |-> bank_transition);
 
-  // expiry sweep: free read cycles only, never marks a deadline written since its read
-  a_sweep_port :
-  assert property (@(posedge clk) disable iff (chk_rst) !(sweep_ren && state_ren));
-  a_sweep_idx :
-  assert property (@(posedge clk) disable iff (chk_rst) int'(sweep_idx) < NUM_VL);
+  // expiry sweep: free read cycles only (its own properties are in km_vl_expiry_chk)
   a_sweep_wait :
   assert property (@(posedge clk) disable iff (chk_rst)
       sweep_due |-> ##[0:SWEEP_WAIT_MAX] sweep_ren);
-  // a deadline is marked SWEEP_LAT cycles after its read, never when written since the read
-  localparam int SWEEP_LAT = 3;
-  logic       [SWEEP_LAT-1:0] wen_hist_q;
-  logic       [SWEEP_LAT-1:0] zero_wen_hist_q;
-  km_vl_idx_t                 waddr_hist_q    [SWEEP_LAT];
-  logic       [SWEEP_LAT-1:0] ren_hist_q;
-  km_vl_idx_t                 ridx_hist_q     [SWEEP_LAT];
-  logic                       last_written;
-  logic                       zero_written;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wen_hist_q      <= '0;
-      zero_wen_hist_q <= '0;
-      ren_hist_q      <= '0;
-    end else begin
-      wen_hist_q      <= {wen_hist_q[SWEEP_LAT-2:0], state_wen};
-      zero_wen_hist_q <= {zero_wen_hist_q[SWEEP_LAT-2:0], state_zero_wen};
-      ren_hist_q      <= {ren_hist_q[SWEEP_LAT-2:0], sweep_ren};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    waddr_hist_q[0] <= state_waddr;
-    ridx_hist_q[0]  <= sweep_idx;
-    for (int i = 1; i < SWEEP_LAT; i++) begin
-      waddr_hist_q[i] <= waddr_hist_q[i-1];
-      ridx_hist_q[i]  <= ridx_hist_q[i-1];
-    end
-  end
-
-  always_comb begin
-    last_written = state_wen && (state_waddr == sweep_set_vl);
-    zero_written = state_zero_wen && (state_waddr == sweep_set_vl);
-    for (int i = 0; i < SWEEP_LAT; i++) begin
-      if (waddr_hist_q[i] == sweep_set_vl) begin
-        last_written = last_written || wen_hist_q[i];
-        zero_written = zero_written || zero_wen_hist_q[i];
-      end
-    end
-  end
-
-  a_last_set :
-  assert property (@(posedge clk) disable iff (chk_rst) last_set |-> !last_written);
-  a_zero_set :
-  assert property (@(posedge clk) disable iff (chk_rst) zero_set |-> !zero_written);
-  a_set_read :
-  assert property (@(posedge clk) disable iff (chk_rst)
-      last_set || zero_set |-> ren_hist_q[SWEEP_LAT-1] && (ridx_hist_q[SWEEP_LAT-1] == sweep_set_vl));
   a_zero_wen :
   assert property (@(posedge clk) disable iff (chk_rst) state_zero_wen |-> state_wen);
   a_expired_valid :
@@ -170,11 +114,8 @@ bind km_redundancy km_redundancy_chk u_chk (
     .old_lookup     (u_vltab.lookup_vld_i && u_vltab.transition_i),
     .old_skew_sel   (pipe_vld_q[2] && r3_old_skew_q),
     .sweep_ren      (sweep_ren),
-    .sweep_due      (sweep_due_q),
-    .sweep_idx      (sweep_idx_q),
-    .sweep_set_vl   (x3_vl_q),
+    .sweep_due      (u_expiry.due_q),
     .last_set       (sweep_last_set),
-    .zero_set       (sweep_zero_set),
     .state_zero_wen (state_zero_wen),
     .state_valid    (state_valid_q),
     .last_expired   (last_expired_q),

@@ -1,7 +1,8 @@
 TESTS += unit_ing_check unit_ing_check_flight
 # the unit's bound checker, once it has one
 ING_CHECK_SRC = rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f rtl/rx/km_ing_pkg.sv \
-  rtl/rx/km_ing_check.sv $(wildcard rtl/rx/km_ing_check_chk.sv) dv/unit/ing_check/tb_ing_check.sv
+  rtl/rx/km_vl_expiry.sv rtl/rx/km_vl_expiry_chk.sv rtl/rx/km_ing_check.sv \
+  $(wildcard rtl/rx/km_ing_check_chk.sv) dv/unit/ing_check/tb_ing_check.sv
 run_unit_ing_check:
 	dv/scripts/vtest.sh unit_ing_check tb_ing_check --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv $(ING_CHECK_SRC) -- +seed=31
