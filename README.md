@@ -92,7 +92,7 @@ named) and `make synth`. Targets are the requirements' figures.
 | commits under TT, RC and BE traffic with port-rate changes, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 53 commits (plus 2 late and 1 bad-CRC commits refused) | 50 | `make test`, tb_commit |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +453.9 ps worst (synthesizable RTL as landed) | ≥ 0 at 2 ns | `make synth` |
 
-`.ci/run` (`make lint test elab`) took 9 min 51 s on 8 cores: 33 tests, 32 passed, 1 known failure
-(`tb_tx_rate`, see `doc/known_issues.rst`). `make formal`: 7 of 7 SymbiYosys tasks pass (three
-blocks, each proved by induction and covered). Synthesis of the bench configuration gives about
+`.ci/run` (`make lint test elab`) on a clean clone with an empty HOME took 12 min 36 s on 8 cores
+(57 CPU-minutes): 52 tests, 52 passed, no known failures. `make formal` on the final RTL: 7 of 7
+SymbiYosys tasks pass (three blocks, each proved by induction and covered). Synthesis of the bench configuration gives about
 759,000 cells; see the area line in the known issues.
