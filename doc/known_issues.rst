@@ -103,6 +103,6 @@ Weaknesses
   during reset are lost.
 * ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is
   answered after the clear and can exceed the bus time-out.
-* Area: the bench configuration synthesizes to about 750,000 cells, most of them the flops and
+* Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.

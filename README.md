@@ -90,9 +90,9 @@ named) and `make synth`. Targets are the requirements' figures.
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, clk_core at +100 ppm | 11.7 ns | 40 ns | `make test`, tb_sync_sc |
 | commits under TT, RC and BE traffic with port-rate changes, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 53 commits (plus 2 late and 1 bad-CRC commits refused) | 50 | `make test`, tb_commit |
-| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +453.9 ps worst (synthesizable RTL as landed) | ≥ 0 at 2 ns | `make synth` |
+| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (final RTL; the time base's upper 56-bit add) | ≥ 0 at 2 ns | `make synth` |
 
 `.ci/run` (`make lint test elab`) on a clean clone with an empty HOME took 12 min 36 s on 8 cores
 (57 CPU-minutes): 52 tests, 52 passed, no known failures. `make formal` on the final RTL: 7 of 7
-SymbiYosys tasks pass (three blocks, each proved by induction and covered). Synthesis of the bench configuration gives about
-759,000 cells; see the area line in the known issues.
+SymbiYosys tasks pass (three blocks, each proved by induction and covered). `make synth` of the bench configuration on the final RTL
+(35 min) gives about 793,000 cells; see the area line in the known issues.
