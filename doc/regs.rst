@@ -297,7 +297,9 @@ k      name            k      name
 8      UNDERRUN        20     TX_OCTETS_HI
 9      NO_BUFFER       21     RX_OCTETS_LO
 10     UNKNOWN_VL      22     RX_OCTETS_HI
-11     ADDR_DROP
+11     ADDR_DROP       23     SHUFFLE_LATE
+24     PHY_DEAD        25     SFD_DROP
+26     ADAPTER_DROP    27     TX_VL_DROP
 =====  ==============  =====  ==============
 
 Reading an ``_LO`` octet word latches its ``_HI`` word; read LO then HI. Octets are the lengths the

@@ -271,7 +271,12 @@
 #define KM_PC_TX_OCTETS_HI     20u
 #define KM_PC_RX_OCTETS_LO     21u
 #define KM_PC_RX_OCTETS_HI     22u
-#define KM_NUM_PORT_WORDS      23u
+#define KM_PC_SHUFFLE_LATE     23u
+#define KM_PC_PHY_DEAD         24u
+#define KM_PC_SFD_DROP         25u
+#define KM_PC_ADAPTER_DROP     26u
+#define KM_PC_TX_VL_DROP       27u
+#define KM_NUM_PORT_WORDS      28u
 
 /* Statistics status: [0] OVF sticky, any write clears */
 #define KM_STATS_STATUS        (KM_WIN_PORT_CTR + 0x400u)

@@ -319,11 +319,16 @@ package km_pkg;
     logic          tt_late;     // km_tt_sched
     logic          tt_flush;    // km_buf_mgr: TT ring entry flushed after a switch
     logic          q_drop;      // km_buf_mgr: replica over the reference limit or ring full
+    logic          shuffle_late;  // km_tt_sched: SHUFFLE frame started past its launch bound
+    logic          phy_dead;    // km_phy_if: frame dropped on a dead PHY clock
+    logic          sfd_drop;    // km_phy_if: GMII/MII frame without SFD dropped
+    logic          adapter_drop;  // km_phy_if: frame of the non-selected receive adapter
+    logic          tx_vl_drop;  // km_buf_mgr: host frame with an out-of-range VL field
     km_len_t       tx_octets;
     km_len_t       rx_octets;
   } km_port_evt_t;
 
-  localparam int NUM_PORT_CTR = 21;   // 19 event counters + tx and rx octets
+  localparam int NUM_PORT_CTR = 26;   // 24 event counters + tx and rx octets
 
   typedef enum logic [3:0] {
     KM_VC_TX        = 4'd0,

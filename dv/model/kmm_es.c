@@ -15,7 +15,8 @@ const char *const kmm_tx_name[KMM_NUM_TX] = {"ok",      "bad_vl",   "bad_class",
 const char *const kmm_pc_name[KMM_NUM_PC] = {
     "tx",         "rx",      "fcs_err", "runt",     "oversize", "phy_err",  "pause_rx",
     "abort",      "underrun", "no_buffer", "unknown_vl", "addr_drop", "pcf_rx", "pcf_drop",
-    "hol_drop",   "tt_empty", "tt_late", "tt_flush", "q_drop",   "tx_octets", "rx_octets"};
+    "hol_drop",   "tt_empty", "tt_late", "tt_flush", "q_drop",   "shuffle_late", "phy_dead",
+    "sfd_drop",   "adapter_drop", "tx_vl_drop", "tx_octets", "rx_octets"};
 const char *const kmm_vc_name[KMM_NUM_VC] = {"tx",        "tx_drop",       "rx_ok",
                                              "tt_rx",     "tt_drop",       "bag_violation",
                                              "integrity", "redundant",     "mfs_drop"};

@@ -35,7 +35,8 @@ package km_host_pkg;
   localparam int STAT_PORT_BIT = 15;
   localparam int VL_CTR_STRIDE_LOG2 = 4;  // 16 words per VL, NUM_VL_CTR used
   localparam int PORT_STRIDE_LOG2 = 5;  // 32 words per port
-  localparam int NUM_PORT_WORDS = 23;  // 19 event counters, tx and rx octets lo/hi
+  localparam int NUM_PORT_WORDS = 28;  // 19 event counters, octets lo/hi, 5 more event counters
+  localparam int PORT_EVT2_BASE = 23;  // word of the 20th event counter (shuffle_late)
   localparam int PORT_TX_OCT_LO = 19;
   localparam int PORT_TX_OCT_HI = 20;
   localparam int PORT_RX_OCT_LO = 21;

@@ -19,7 +19,8 @@ module km_stats_port
     output logic [NUM_CH-1:0][DIAG_PORT_CTR-1:0][31:0] diag_ctr_o
 );
 
-  localparam int NUM_EVT = 19;
+  localparam int NUM_EVT = 24;
+  localparam int NUM_EVT1 = 19;  // events below the octet words; the rest from PORT_EVT2_BASE
   localparam int HALF_W = 32;
 
   typedef enum int {
@@ -41,7 +42,12 @@ module km_stats_port
     PC_TT_EMPTY   = 15,
     PC_TT_LATE    = 16,
     PC_TT_FLUSH   = 17,
-    PC_Q_DROP     = 18
+    PC_Q_DROP     = 18,
+    PC_SHUF_LATE  = 19,
+    PC_PHY_DEAD   = 20,
+    PC_SFD_DROP   = 21,
+    PC_ADPT_DROP  = 22,
+    PC_TX_VL_DROP = 23
   } port_ctr_e;
 
   // one octet counter: low half adds the length, the carry goes into the high half a cycle later
@@ -61,6 +67,11 @@ module km_stats_port
   logic                                               ack_q;
   logic         [      31:0]                          rdata_q;
   logic         [      31:0]                          rdata_nxt;
+
+  // host word of event counter k
+  function automatic logic [PORT_STRIDE_LOG2-1:0] evt_word(int k);
+    return PORT_STRIDE_LOG2'(k < NUM_EVT1 ? k : k - NUM_EVT1 + PORT_EVT2_BASE);
+  endfunction
 
   function automatic logic [HALF_W-1:0] sat_inc(logic [HALF_W-1:0] v, logic inc);
     return (inc && v != '1) ? v + HALF_W'(1) : v;
@@ -108,6 +119,11 @@ module km_stats_port
       evt_bits[c][PC_TT_LATE]    = evt_q[c].tt_late;
       evt_bits[c][PC_TT_FLUSH]   = evt_q[c].tt_flush;
       evt_bits[c][PC_Q_DROP]     = evt_q[c].q_drop;
+      evt_bits[c][PC_SHUF_LATE]  = evt_q[c].shuffle_late;
+      evt_bits[c][PC_PHY_DEAD]   = evt_q[c].phy_dead;
+      evt_bits[c][PC_SFD_DROP]   = evt_q[c].sfd_drop;
+      evt_bits[c][PC_ADPT_DROP]  = evt_q[c].adapter_drop;
+      evt_bits[c][PC_TX_VL_DROP] = evt_q[c].tx_vl_drop;
     end
   end
 
@@ -119,7 +135,7 @@ module km_stats_port
     for (genvar k = 0; k < NUM_EVT; k++) begin : g_ctr
       logic clear;
       logic cnt_en;
-      assign clear  = port_sel && host_we_i && host_word_i == PORT_STRIDE_LOG2'(k);
+      assign clear  = port_sel && host_we_i && host_word_i == evt_word(k);
       assign cnt_en = evt_bits[c][k] || clear;
 
       always_ff @(posedge clk or negedge rst_n) begin
@@ -181,7 +197,7 @@ module km_stats_port
     for (int c = 0; c < NUM_CH; c++) begin
       if (host_ch_i == km_ch_t'(c)) begin
         for (int k = 0; k < NUM_EVT; k++) begin
-          if (host_word_i == PORT_STRIDE_LOG2'(k)) rdata_nxt = cnt_q[c][k];
+          if (host_word_i == evt_word(k)) rdata_nxt = cnt_q[c][k];
         end
         if (host_word_i == PORT_STRIDE_LOG2'(PORT_TX_OCT_LO)) rdata_nxt = tx_oct_q[c].lo;
         if (host_word_i == PORT_STRIDE_LOG2'(PORT_TX_OCT_HI)) rdata_nxt = tx_hi_snap_q[c];
