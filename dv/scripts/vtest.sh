@@ -22,7 +22,12 @@ elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno
 else
   echo "$stamp" > "$obj/stamp"
 fi
-timeout 1800 "$bin" +verilator+rand+reset+2 "${pargs[@]}" > "$out/run.log" 2>&1
+# random initial state seeded from the test's +seed (else from its name), so a failure replays
+rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail -n1)
+[ -n "$rseed" ] || rseed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 ))
+[ "$rseed" -gt 0 ] 2>/dev/null || rseed=1
+echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
+timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then
   echo PASS > "$out/result"
