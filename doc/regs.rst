@@ -262,7 +262,9 @@ Counters (windows 4, 5)
 -----------------------
 
 Counters are 32-bit and saturate at 0xFFFFFFFF, except the 64-bit octet counters. Any write to a
-counter word clears that counter (to 0, or to 1 if an event lands in the same cycle).
+counter word clears that counter. With STATS_CTRL.READ_CLEAR set, a read returns the counter and
+clears it in the same access: every event is in exactly one read. An event in the cycle of a
+clear is counted after it.
 
 Per-VL counters, byte address ``0x40000 + 64 × VL + 4 × k`` (table-bus word ``16 × VL + k``):
 
@@ -305,8 +307,33 @@ k      name            k      name
 Reading an ``_LO`` octet word latches its ``_HI`` word; read LO then HI. Octets are the lengths the
 MACs report with their tx and rx events.
 
-Statistics status, byte address 0x50400 (table-bus word 0x8100): [0] OVF, sticky, set when an
-event FIFO overflowed (an event was lost and not counted); any write clears it.
+Reading an ``_LO`` word with READ_CLEAR clears the whole 64-bit counter; the ``_HI`` read then
+returns the latched half.
+
+=======  ======================  ===========  ====  =========================================
+byte     name                    table-bus    acc.  fields
+=======  ======================  ===========  ====  =========================================
+0x50400  STATS_STATUS            0x8100       RW    [0] OVF, sticky: an event FIFO overflowed
+                                                    (an event was lost); any write clears it
+0x50404  STATS_CTRL              0x8101       RW    [0] READ_CLEAR, reset 0
+=======  ======================  ===========  ====  =========================================
+
+Port counter events, one per frame:
+
+==============  ============================================================================
+counter         counts
+==============  ============================================================================
+RX, RX_OCTETS   every frame the receive MAC ends, whatever its verdict; octets destination
+                through FCS as received (0 for a frame skipped for a bad preamble)
+PHY_ERR,        a frame with a MAC error counts exactly one of these, the first that applies
+RUNT,           in this order, and no other receive counter but RX: PHY_ERR, RUNT (under 64
+OVERSIZE,       bytes, FCS not checked, including a fragment of 4 bytes or less), OVERSIZE,
+FCS_ERR         FCS_ERR
+PHY_DEAD        a transmit frame dropped whole or cut by a dead PHY clock
+SFD_DROP        a GMII/MII receive frame dropped for a missing or wrong SFD or rx_er before it
+ADAPTER_DROP    a receive frame the rate mux drops: from a closed adapter, or a start word
+                that waited too long for the other adapter's frame
+==============  ============================================================================
 
 Permanence log (window 6)
 -------------------------

@@ -138,8 +138,9 @@ Frame formats
   24-45       0
   ==========  ==========================================
 
-* PAUSE: destination 01-80-C2-00-00-01, Ethertype 0x8808, opcode 1, quanta at payload bytes 2-3;
-  a quantum is 512 bit times of the port rate; it holds BE only.
+* PAUSE: destination 01-80-C2-00-00-01 or the station address, Ethertype 0x8808, opcode 1,
+  quanta at payload bytes 2-3, 64 to 1,518 bytes with a good FCS; a quantum is 512 bit times of
+  the port rate; it holds BE only.
 
 Time
 ----
@@ -202,16 +203,20 @@ Errors and counters
 ==============================  ==========================================  ================
 error                           action                                      counter
 ==============================  ==========================================  ================
-FCS, runt, oversize, PHY error  frame dropped at ingress                    port fcs_err,
-                                                                            runt, oversize,
-                                                                            phy_err
-no RX reservation               frame dropped whole                         port no_buffer
+PHY error, runt (< 64 bytes,    frame dropped at ingress; one counter, the  port phy_err,
+fragments included), oversize,  first in this order, and no ingress or VL   runt, oversize,
+FCS                             counter                                     fcs_err
+GMII/MII frame without SFD      dropped in the PHY adapter                  port sfd_drop
+frame of a closed rx adapter    dropped at the rate mux                     port adapter_drop
+TX frame on a dead PHY clock    dropped or cut                              port phy_dead
+no RX reservation               frame dropped whole; a frame the checks     port no_buffer
+                                refuse counts their reason instead
 unknown or disabled VL          dropped                                     port unknown_vl
 BE not for this station         dropped                                     port addr_drop
 MFS exceeded (receive)          dropped                                     VL mfs_drop
 TT outside an open window       dropped                                     VL tt_drop
 RC over its GCRA contract       dropped                                     VL bag_violation
-SN outside PSN+1..PSN+1+MCFL    dropped                                     VL integrity_err
+SN outside PSN+1..PSN+1+MCFL    dropped; its SN becomes PSN (resync)        VL integrity_err
 redundant copy                  dropped                                     VL redundant
 PCF refused                     dropped                                     port pcf_drop
 host frame refused              dropped whole                               VL tx_drop (BE:

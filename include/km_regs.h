@@ -281,6 +281,9 @@
 /* Statistics status: [0] OVF sticky, any write clears */
 #define KM_STATS_STATUS        (KM_WIN_PORT_CTR + 0x400u)
 #define KM_STATS_STATUS_OVF    (1u << 0)
+/* Statistics control: READ_CLEAR makes every counter read return the value and clear it */
+#define KM_STATS_CTRL          (KM_WIN_PORT_CTR + 0x404u)
+#define KM_STATS_CTRL_READ_CLEAR (1u << 0)
 
 /* Permanence log */
 #define KM_PERM_LOG_ADDR(word) (KM_WIN_PERM_LOG + 4u * (word))

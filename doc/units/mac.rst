@@ -123,8 +123,8 @@ rxm_ing_*               beats, destination first, FCS stripped; sfd_ns and rate 
                         fcs_err, runt, oversize, phy_err with eop; never backpressured
 rxm_txm_pause_*         one pulse per good PAUSE frame, with its quanta
 rxm_sta_evt_o           per frame, with its eop beat: rx and rx_octets (destination through
-                        FCS) for a delivered frame; fcs_err, runt, oversize, phy_err for any
-                        frame with that flag; pause_rx for a good PAUSE
+                        FCS) for every frame; one of phy_err, runt, oversize, fcs_err (below);
+                        pause_rx for a good PAUSE
 ======================  =====================================================================
 
 Error handling:
@@ -138,12 +138,17 @@ preamble or SFD wrong         not delivered, skipped to /T/                     
                               (a bad preamble right after it is only flagged)
 idle etc. instead of /T/      frame ends at it (a frame cut short), flagged        phy_err
 FCS wrong                     delivered, flagged                                   fcs_err
-< 64 bytes with FCS           delivered, flagged (4 bytes or less: not delivered)  runt
+< 64 bytes                    delivered, flagged (4 bytes or less: not delivered)  runt
 > MAX_FRAME (1518)            cut at MAX_STORED (1514) bytes, eop with the flag,   oversize
                               rest dropped up to /T/; FCS not checked
 PAUSE                         consumed, never delivered; loads the timer if FCS    pause_rx
-                              good, 64 bytes, no other flag
+                              good and no other flag (64 to 1,518 bytes)
 ============================  ===================================================  ==========
+
+Every frame counts ``rx`` and its octets, and at most one error, the first of ``phy_err``,
+``runt``, ``oversize``, ``fcs_err``; a runt's FCS is not checked. PAUSE: destination
+01-80-C2-00-00-01 or the station address, Ethertype 0x8808, opcode 1; any length from 64 to
+1,518 bytes (bytes after the quanta are padding and ignored).
 
 SFD stamp: one stamp per /S/ (the PHY interface toggles once per /S/), popped at the frame's
 first word after /S/ (at /S/ for a bad preamble), so the pulse has several cycles of margin.

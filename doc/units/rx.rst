@@ -102,7 +102,8 @@ MAC error flag                     (MAC counters)      freed
 len + 4 > MFS                      KM_VC_MFS_DROP      [R11]
 TT: no open window took the frame  KM_VC_TT_DROP
 RC: t + JIT < B + BAG              KM_VC_BAG_VIOL      GCRA on base B, below [R6]
-SN integrity (flag set)            KM_VC_INTEGRITY     SN 0, or PSN+1 .. PSN+1+MCFL in 1..255
+SN integrity (flag set)            KM_VC_INTEGRITY     SN 0, or PSN+1 .. PSN+1+MCFL in 1..255;
+                                                       PSN = SN even when dropped
 accepted                           KM_VC_RX_OK         + KM_VC_TT_RX for TT, one cycle later
 ================================== =================== ===========================================
 
@@ -120,9 +121,18 @@ history                     passes if t + JIT_r >= B + BAG_r; on acceptance
 Example: BAG 128 ms becomes 1 ms at a swap, JIT 0.5 ms; the last old frame at −1 ms leaves
 B = −1 ms. Frames at 0, +1, +2 ms pass (t + 0.5 >= B + 1), each setting B = t.
 
-VL events go out at fin, so a frame refused by the buffer counts only ``no_buffer``. Receive
-state (PSN, B) is written for every frame the checks accept, even one later refused by the
-buffer. Fresh state (reset, tag mismatch) accepts any SN and has no policing history.
+A frame with a MAC error counts only its MAC counter: ``unknown_vl``, ``addr_drop`` and
+``no_buffer`` found at sop are counted at eop, and not for such a frame. VL events go out at
+fin, whether or not the buffer reserved: a frame the checks refuse counts their reason
+(``mfs_drop``, ``tt_drop``, ``bag_violation``, ``integrity_err``), one they accept but the
+buffer refused counts ``no_buffer``. A frame the beat FIFO cannot take at sop is never checked
+and counts ``no_buffer``.
+
+Receive state: a frame the checks accept writes tag, PSN = SN and B, even one later refused by
+the buffer. A refused frame of a VL with state (not fresh) writes PSN = SN and keeps B, so
+integrity resynchronizes: after a loss past MCFL one frame is dropped as ``integrity_err`` and
+the next in sequence is accepted. Fresh state (reset, tag mismatch) accepts any SN and has no
+policing history; a refused fresh frame writes nothing.
 An ingress-refused PCF is counted ``pcf_drop`` from here (no drop goes uncounted). The sync
 engine counts its own verdict two cycles after the PCF leaves here; PCF-addressed frames are at
 least 8 beats apart, so the two sources of one channel never pulse in the same cycle.
@@ -161,8 +171,10 @@ register is freed [R6]. A register is also freed when a later frame's SFD time p
 close (frames arrive in SFD order) or when local time passes close + retire lag. Registers left
 over from the previous bank stay until then [S1]. No cycle origin (cc_valid low): no windows.
 
-Retire lag, chosen by the rate of the latest frame (10G before the first one): 128 ns (10G),
-512 ns (1G), 4096 ns (100M). For the commit check a window occupies a register from its open
+Retire lag, from the port rate of the active bank; during TRANSITION the longer of the old and
+new rates' lags: 128 ns (10G), 512 ns (1G), 4096 ns (100M). It covers the time from a frame's
+SFD to its compare at that rate, so the first TT frame after reset or a rate change finds its
+window. For the commit check a window occupies a register from its open
 time to close + lag; with all 8 busy a due window waits (late windows drop frames as TT_DROP).
 
 Redundancy manager

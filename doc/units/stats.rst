@@ -13,7 +13,8 @@ table-bus target (KM_TBL_STAT) and the diagnostic frame. Addresses are in ``regs
 
 Table-bus word address: bit 15 clear selects VL counter ``16 × vl + k``; set selects port word
 ``32 × c + k`` (0x8000 + ...) or the status word 0x8100. Any write clears the addressed counter
-(or the sticky overflow); a write reads 0. Port and status requests are acked 3 cycles after
+(or the sticky overflow); a write reads 0. Word 0x8101 is STATS_CTRL: with READ_CLEAR set, a
+counter read returns the value and clears the counter in the same read-modify-write. Port and status requests are acked 3 cycles after
 the request, VL requests at most 8.
 
 Per-VL counters
@@ -64,7 +65,9 @@ bytes     field
 ========  ==================================================
 
 The payload is 60 bytes bench and 76 flight (at least 46); no FCS (the MAC adds it; an RC frame
-gets its SN from the writer). ``sta_host_diag_sent_o`` pulses after the eop beat is accepted.
+gets its SN from the writer). ``sta_host_diag_sent_o`` pulses once per frame, when the transmit
+MAC has reported it done (not aborted) on every channel it was queued on; DIAG_SENT is raised
+then.
 
 Assertions
 ----------
