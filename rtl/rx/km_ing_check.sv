@@ -124,6 +124,7 @@ module km_ing_check
   logic      [NUM_RULE-1:0] c3_sn_ok_q;
   logic                     c3_fresh_q;
   ing_tcmp_t [NUM_RULE-1:0] c3_base_q;
+  ing_tcmp_t                c3_base_old_q;  // kept by a refused frame
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) c3_vld_q <= 1'b0;
@@ -138,6 +139,7 @@ module km_ing_check
       c3_sn_ok_q    <= sn_ok;
       c3_fresh_q    <= fresh;
       c3_base_q     <= base_next;
+      c3_base_old_q <= c2_base_q;
     end
   end
 
@@ -173,7 +175,8 @@ module km_ing_check
   // ---------------------------------------------------------------- c4: verdict and state update
   logic                    c4_vld_q;
   ing_verdict_t            c4_q;
-  logic                    c4_upd_q;
+  logic                    c4_upd_q;  // accepted: tag, PSN and base
+  logic                    c4_psn_upd_q;  // refused with state: PSN only, integrity resyncs
   km_vl_idx_t              c4_vl_q;
   km_vl_id_t               c4_tag_q;
   logic         [SN_W-1:0] c4_sn_q;
@@ -181,11 +184,14 @@ module km_ing_check
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c4_vld_q <= 1'b0;
-      c4_upd_q <= 1'b0;
+      c4_vld_q     <= 1'b0;
+      c4_upd_q     <= 1'b0;
+      c4_psn_upd_q <= 1'b0;
     end else begin
       c4_vld_q <= c3_vld_q;
       c4_upd_q <= c3_vld_q && c3_q.ctx.is_vl && (reason == ING_OK);
+      c4_psn_upd_q <= c3_vld_q && c3_q.ctx.is_vl && !c3_fresh_q
+          && (reason != ING_OK) && (reason != ING_MAC_ERR);
     end
   end
 
@@ -206,14 +212,16 @@ module km_ing_check
       c4_tag_q <= c3_q.ctx.vl_id;
       c4_sn_q <= c3_q.sn;
       // policing state is not banked: the base advances by the BAG of the set that passed
-      c4_base_q <= pass_act ? c3_base_q[RULE_ACT] : c3_base_q[RULE_OLD];
+      if (reason != ING_OK) c4_base_q <= c3_base_old_q;
+      else if (pass_act) c4_base_q <= c3_base_q[RULE_ACT];
+      else c4_base_q <= c3_base_q[RULE_OLD];
     end
   end
 
   assign verdict_vld_o = c4_vld_q;
   assign verdict_o = c4_q;
 
-  // Write back one cycle after the verdict. Accepted frames are at least 8 beats apart on the
+  // Write back one cycle after the verdict. Checked frames are at least 8 beats apart on the
   // frame stage, longer than this read-to-write distance, so no forwarding is needed.
   rx_state_t state_wdata;
   assign state_wdata = '{tag: c4_tag_q, psn: c4_sn_q, base: c4_base_q};
@@ -263,7 +271,7 @@ module km_ing_check
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk  (clk),
-      .wen  (c4_upd_q),
+      .wen  (c4_upd_q || c4_psn_upd_q),
       .waddr(c4_vl_q),
       .wdata(state_wdata),
       .ren  (state_ren || sweep_ren),

@@ -4,18 +4,21 @@ module km_ing_check_chk
   import km_pkg::*;
   import km_ing_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                state_ren,
-    input logic                sweep_ren,
-    input logic                sweep_due,
-    input logic [  NUM_VL-1:0] state_valid,
-    input logic [  NUM_VL-1:0] expired,
-    input logic                c2_vld,
-    input logic                c2_is_vl,
-    input logic                c2_history,
-    input logic                c2_expired,
-    input logic [NUM_RULE-1:0] bag_ok
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      state_ren,
+    input logic                      sweep_ren,
+    input logic                      sweep_due,
+    input logic       [  NUM_VL-1:0] state_valid,
+    input logic       [  NUM_VL-1:0] expired,
+    input logic                      c2_vld,
+    input logic                      c2_is_vl,
+    input logic                      c2_history,
+    input logic                      c2_expired,
+    input logic       [NUM_RULE-1:0] bag_ok,
+    input logic                      upd,
+    input logic                      psn_upd,
+    input km_vl_idx_t                upd_vl
 );
 
   logic chk_rst;
@@ -34,6 +37,12 @@ module km_ing_check_chk
   assert property (@(posedge clk) disable iff (chk_rst)
       c2_vld && c2_is_vl && !c2_history |-> (&bag_ok));
 
+  // a refused frame rewrites PSN only of a VL that has state, never beside a full write
+  a_psn_upd_state :
+  assert property (@(posedge clk) disable iff (chk_rst) psn_upd |-> state_valid[upd_vl] && !upd);
+  c_psn_resync :
+  cover property (@(posedge clk) psn_upd);
+
   c_expired_frame :
   cover property (@(posedge clk) c2_vld && c2_is_vl && c2_expired);
 
@@ -51,5 +60,8 @@ bind km_ing_check km_ing_check_chk u_chk (
     .c2_is_vl   (c2_q.ctx.is_vl),
     .c2_history (history),
     .c2_expired (c2_expired_q),
-    .bag_ok     (bag_ok)
+    .bag_ok     (bag_ok),
+    .upd        (c4_upd_q),
+    .psn_upd    (c4_psn_upd_q),
+    .upd_vl     (c4_vl_q)
 );
