@@ -8,7 +8,8 @@ module km_ing_win
     input  logic       rst_n,
     input  logic       cc_valid_i,
     input  ing_tcmp_t  now_i,
-    input  km_rate_e   rate_i,        // rate of the latest frame on this channel
+    input  km_rate_e   rate_i,        // port rate, active bank
+    input  logic       transition_i,  // TRANSITION after a swap: the old rate's frames still arrive
     // next window from the table walker
     input  logic       nxt_vld_i,
     input  ing_win_t   nxt_i,
@@ -39,13 +40,41 @@ module km_ing_win
   logic                    nxt_due_q;
   logic                    nxt_stale_q;
 
-  ing_tcmp_t               retire_lag;
-  always_comb begin
-    unique case (rate_i)
-      KM_RATE_1G:   retire_lag = ing_tcmp_t'(RETIRE_LAG_1G_NS);
-      KM_RATE_100M: retire_lag = ing_tcmp_t'(RETIRE_LAG_100M_NS);
-      default:      retire_lag = ing_tcmp_t'(RETIRE_LAG_10G_NS);
+  function automatic ing_tcmp_t lag_of(km_rate_e rate);
+    unique case (rate)
+      KM_RATE_1G:   return ing_tcmp_t'(RETIRE_LAG_1G_NS);
+      KM_RATE_100M: return ing_tcmp_t'(RETIRE_LAG_100M_NS);
+      default:      return ing_tcmp_t'(RETIRE_LAG_10G_NS);
     endcase
+  endfunction
+
+  // The lag follows the configured rate, not the last frame's, so the first frame at a new rate
+  // finds its window; during TRANSITION the slower of the old and new rates sets it.
+  km_rate_e  rate_last_q;
+  km_rate_e  rate_old_q;
+  km_rate_e  rate_old_now;
+  ing_tcmp_t lag_new;
+  ing_tcmp_t lag_old;
+  ing_tcmp_t retire_lag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rate_last_q <= KM_RATE_10G;
+      rate_old_q  <= KM_RATE_10G;
+    end else if (rate_i != rate_last_q) begin
+      rate_last_q <= rate_i;
+      rate_old_q  <= rate_last_q;
+    end
+  end
+
+  // the swap raises transition_i in the cycle the rate changes: the old rate is rate_last_q then
+  assign rate_old_now = (rate_i != rate_last_q) ? rate_last_q : rate_old_q;
+  assign lag_new = lag_of(rate_i);
+  assign lag_old = transition_i ? lag_of(rate_old_now) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retire_lag_q <= ing_tcmp_t'(RETIRE_LAG_10G_NS);
+    else retire_lag_q <= (lag_old > lag_new) ? lag_old : lag_new;
   end
 
   // ---------------------------------------------------------------- compares, registered
@@ -60,7 +89,7 @@ module km_ing_win
       nxt_stale_q <= 1'b0;
     end else begin
       chk_s2_q  <= chk_vld_s1_i;
-      now_lag_q <= now_i - retire_lag;
+      now_lag_q <= now_i - retire_lag_q;
       for (int i = 0; i < NUM_WIN; i++) begin
         hit_q[i] <= win_vld_q[i] && (win_q[i].vl == chk_vl_s1_i) && km_time_ge(
             km_ns_t'(chk_sfd_s1_i), km_ns_t'(win_q[i].open_ns)

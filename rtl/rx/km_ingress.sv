@@ -9,6 +9,7 @@ module km_ingress
     input  logic            rst_n,
     input  km_regs_t        host_all_regs_i,
     input  km_bank_t        host_all_bank_i,
+    input  km_rate_e        host_ing_rate_i,     // port rate, active bank
     input  km_time_t        time_all_time_i,
     input  km_tbus_req_t    host_all_tbus_i,
     output km_tbus_rsp_t    ing_host_tbus_o,
@@ -285,7 +286,7 @@ module km_ingress
   );
 
   // ---------------------------------------------------------------- acceptance windows
-  // rate rides beside sop only
+  // rate rides beside sop only; the PCF check takes the frame's own rate
   km_rate_e rate_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rate_q <= KM_RATE_10G;
@@ -318,7 +319,8 @@ module km_ingress
       .rst_n       (rst_n),
       .cc_valid_i  (time_all_time_i.cc_valid),
       .now_i       (time_all_time_i.ns[TCMP_W-1:0]),
-      .rate_i      (rate_q),
+      .rate_i      (host_ing_rate_i),
+      .transition_i(host_all_bank_i.transition),
       .nxt_vld_i   (nxt_vld),
       .nxt_i       (nxt_win),
       .nxt_rdy_o   (nxt_rdy),
