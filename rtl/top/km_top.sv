@@ -623,6 +623,7 @@ module km_top
       .rst_n             (rst_core_n),
       .host_all_regs_i   (host_all_regs),
       .host_all_bank_i   (host_all_bank),
+      .host_ing_rate_i   (host_all_rate[c]),
       .time_all_time_i   (time_all_time),
       .host_all_tbus_i   (host_all_tbus),
       .ing_host_tbus_o   (ing_host_tbus[c]),
