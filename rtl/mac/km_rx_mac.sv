@@ -446,13 +446,14 @@ module km_rx_mac
       evt_q <= '0;
       pause_vld_q <= flush_q && pause_good;
       if (flush_q) begin
-        // every frame from the line counts, whatever its verdict, PAUSE included
-        evt_q.rx <= fin_q.deliver;
-        evt_q.rx_octets <= fin_q.deliver ? fin_q.octets : '0;
-        evt_q.fcs_err <= fcs_bad;
-        evt_q.runt <= fin_q.runt;
-        evt_q.oversize <= fin_q.oversize;
+        // every frame from the line counts, whatever its verdict, PAUSE included; an errored
+        // frame counts one error, the first of phy_err, runt, oversize, fcs_err
+        evt_q.rx <= 1'b1;
+        evt_q.rx_octets <= fin_q.octets;
         evt_q.phy_err <= fin_q.phy_err;
+        evt_q.runt <= fin_q.runt && !fin_q.phy_err;
+        evt_q.oversize <= fin_q.oversize && !fin_q.runt && !fin_q.phy_err;
+        evt_q.fcs_err <= fcs_bad && !fin_q.oversize && !fin_q.runt && !fin_q.phy_err;
         evt_q.pause_rx <= pause_good;
         pause_out_q.quanta <= fin_q.quanta;
       end

@@ -78,6 +78,11 @@ module km_rx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    !rxm_sta_evt_o.rx |-> rxm_sta_evt_o.rx_octets == '0);
 
+  a_one_error :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {rxm_sta_evt_o.phy_err, rxm_sta_evt_o.runt, rxm_sta_evt_o.oversize, rxm_sta_evt_o.fcs_err}
+  ));
+
   a_shift_10g_only :
   assert property (@(posedge clk) disable iff (!rst_n) shift_i |-> rate_i == KM_RATE_10G);
 

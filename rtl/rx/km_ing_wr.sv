@@ -202,8 +202,10 @@ module km_ing_wr
       };
 
   // ---------------------------------------------------------------- events at the end of a frame
-  // no buffer: reservation refused, or the beat FIFO overflowed inside the frame
-  assign no_buffer_o = frame_done && (!reserved_q || (verdict_head.reason == ING_NOBUF));
+  // no buffer: the beat FIFO overflowed inside the frame, or the checks passed it and the
+  // reservation was refused; a frame the checks refuse counts their reason instead
+  assign no_buffer_o = frame_done && ((verdict_head.reason == ING_NOBUF)
+      || (!reserved_q && (verdict_head.reason == ING_OK)));
 
   km_vl_evt_t evt_now;
   logic       tt_rx_pend_q;
@@ -211,10 +213,13 @@ module km_ing_wr
 
   always_comb begin
     evt_now = '{vld: 1'b0, ctr: KM_VC_RX_OK, vl: verdict_head.vl};
-    if (frame_done && reserved_q && verdict_head.is_vl) begin
+    if (frame_done && verdict_head.is_vl) begin
       evt_now.vld = 1'b1;
       unique case (verdict_head.reason)
-        ING_OK:  evt_now.ctr = KM_VC_RX_OK;
+        ING_OK: begin
+          evt_now.ctr = KM_VC_RX_OK;
+          evt_now.vld = reserved_q;  // refused by the buffer: no_buffer only
+        end
         ING_MFS: evt_now.ctr = KM_VC_MFS_DROP;
         ING_TT:  evt_now.ctr = KM_VC_TT_DROP;
         ING_BAG: evt_now.ctr = KM_VC_BAG_VIOL;

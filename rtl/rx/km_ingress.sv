@@ -412,10 +412,35 @@ module km_ingress
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- port events
+  // Drops decided at sop are counted at eop, and not for a frame with a MAC error: the MAC
+  // counts that one [one counter per frame].
+  logic unknown_vl_q;
+  logic addr_drop_q;
+  logic nobuf_sop_q;
+  logic unknown_vl_eop;
+  logic addr_drop_eop;
+  logic nobuf_sop_eop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unknown_vl_q <= 1'b0;
+      addr_drop_q  <= 1'b0;
+      nobuf_sop_q  <= 1'b0;
+    end else if (sop_s2 || eop_s2) begin
+      unknown_vl_q <= unknown_vl_s2 && !eop_s2;
+      addr_drop_q  <= addr_drop_s2 && !eop_s2;
+      nobuf_sop_q  <= nobuf_sop_s2 && !eop_s2;
+    end
+  end
+
+  assign unknown_vl_eop = eop_s2 && !mac_err_s2 && (sop_s2 ? unknown_vl_s2 : unknown_vl_q);
+  assign addr_drop_eop  = eop_s2 && !mac_err_s2 && (sop_s2 ? addr_drop_s2 : addr_drop_q);
+  assign nobuf_sop_eop  = eop_s2 && !mac_err_s2 && (sop_s2 ? nobuf_sop_s2 : nobuf_sop_q);
+
   // Two no_buffer sources can meet in one cycle: the second is sent the cycle after.
   logic [1:0] nobuf_pend_q;
   logic [1:0] nobuf_in;
-  assign nobuf_in = 2'(nobuf_sop_s2) + 2'(wr_no_buffer);
+  assign nobuf_in = 2'(nobuf_sop_eop) + 2'(wr_no_buffer);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,8 +450,8 @@ module km_ingress
       nobuf_pend_q <= nobuf_pend_q + nobuf_in - 2'((nobuf_pend_q + nobuf_in) != '0);
       ing_sta_evt_o <= '0;
       ing_sta_evt_o.no_buffer <= (nobuf_pend_q + nobuf_in) != '0;
-      ing_sta_evt_o.unknown_vl <= unknown_vl_s2;
-      ing_sta_evt_o.addr_drop <= addr_drop_s2;
+      ing_sta_evt_o.unknown_vl <= unknown_vl_eop;
+      ing_sta_evt_o.addr_drop <= addr_drop_eop;
       ing_sta_evt_o.pcf_drop <= pcf_drop;
     end
   end
