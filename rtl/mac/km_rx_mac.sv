@@ -25,8 +25,7 @@ module km_rx_mac
 
   import km_mac_pkg::*;
 
-  // CH: one instance per channel; host_all_regs_i: no register applies to the receive MAC;
-  // time_all_time_i: ns only
+  // CH: one instance per channel; host_all_regs_i: station address only; time_all_time_i: ns only
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDPARAM */
   localparam int UNUSED_CH = CH;
@@ -82,13 +81,14 @@ module km_rx_mac
   km_rxaw_t aw;
 
   km_rx_mac_align u_align (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .vld_i   (phy_rxm_vld_i),
-      .xgmii_i (phy_rxm_xgmii_i),
-      .rate_i  (phy_rxm_rate_i),
-      .aw_vld_o(aw_vld),
-      .aw_o    (aw)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .vld_i    (phy_rxm_vld_i),
+      .xgmii_i  (phy_rxm_xgmii_i),
+      .rate_i   (phy_rxm_rate_i),
+      .station_i(host_all_regs_i.station_mac),
+      .aw_vld_o (aw_vld),
+      .aw_o     (aw)
   );
 
   // ---------------------------------------------------------------- frame checker

@@ -4,13 +4,14 @@ module km_rx_mac_align
   import km_pkg::*;
   import km_mac_pkg::*;
 (
-    input  logic      clk,
-    input  logic      rst_n,
-    input  logic      vld_i,
-    input  km_xgmii_t xgmii_i,
-    input  km_rate_e  rate_i,
-    output logic      aw_vld_o,
-    output km_rxaw_t  aw_o
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             vld_i,
+    input  km_xgmii_t        xgmii_i,
+    input  km_rate_e         rate_i,
+    input  logic      [47:0] station_i,  // the port's own address, also a PAUSE destination
+    output logic             aw_vld_o,
+    output km_rxaw_t         aw_o
 );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,6 +155,8 @@ module km_rx_mac_align
   km_rxaw_t aw_nxt;
   logic [LANES-1:0] out_term;
   logic [LANES-1:0] below_term;
+  logic da_mcast;
+  logic da_station;
   logic [7:0] out_byte[LANES];
 
   always_comb begin
@@ -183,10 +186,14 @@ module km_rx_mac_align
     for (int i = 0; i < LANES; i++) begin
       if (NBYTES_W'(i) == aw_nxt.term) aw_nxt.bad_end = (out_byte[i] != XGMII_TERM);
     end
-    aw_nxt.da_hit = (out_c[DA_BYTES-1:0] == '0);
+    // PAUSE goes to the reserved multicast address or to the port's own (802.3 Annex 31B)
+    da_mcast   = 1'b1;
+    da_station = 1'b1;
     for (int i = 0; i < DA_BYTES; i++) begin
-      aw_nxt.da_hit = aw_nxt.da_hit && (out_byte[i] == PAUSE_DA[8*(DA_BYTES-1-i)+:8]);
+      da_mcast   = da_mcast && (out_byte[i] == PAUSE_DA[8*(DA_BYTES-1-i)+:8]);
+      da_station = da_station && (out_byte[i] == station_i[8*(DA_BYTES-1-i)+:8]);
     end
+    aw_nxt.da_hit = (out_c[DA_BYTES-1:0] == '0) && (da_mcast || da_station);
     // bytes 12-15 of the frame sit in lanes 4-7 of its second word, network order
     aw_nxt.typeop_hit = (out_c[LANES-1:HALF_LANES] == '0)
                       && (out_byte[4] == PAUSE_TYPE[15:8]) && (out_byte[5] == PAUSE_TYPE[7:0])
