@@ -262,7 +262,7 @@ Counters (windows 4, 5)
 -----------------------
 
 Counters are 32-bit and saturate at 0xFFFFFFFF, except the 64-bit octet counters. Any write to a
-counter word clears that counter. With STATS_CTRL.READ_CLEAR set, a read returns the counter and
+counter word clears that counter. With STATS_STATUS.READ_CLEAR set, a read returns the counter and
 clears it in the same access: every event is in exactly one read. An event in the cycle of a
 clear is counted after it.
 
@@ -310,13 +310,9 @@ MACs report with their tx and rx events.
 Reading an ``_LO`` word with READ_CLEAR clears the whole 64-bit counter; the ``_HI`` read then
 returns the latched half.
 
-=======  ======================  ===========  ====  =========================================
-byte     name                    table-bus    acc.  fields
-=======  ======================  ===========  ====  =========================================
-0x50400  STATS_STATUS            0x8100       RW    [0] OVF, sticky: an event FIFO overflowed
-                                                    (an event was lost); any write clears it
-0x50404  STATS_CTRL              0x8101       RW    [0] READ_CLEAR, reset 0
-=======  ======================  ===========  ====  =========================================
+Statistics status, byte address 0x50400 (table-bus word 0x8100): [0] OVF, sticky, set when an
+event FIFO overflowed (an event was lost and not counted), any write clears it; [8] READ_CLEAR,
+read/write, reset 0.
 
 Port counter events, one per frame:
 

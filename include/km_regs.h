@@ -278,12 +278,11 @@
 #define KM_PC_TX_VL_DROP       27u
 #define KM_NUM_PORT_WORDS      28u
 
-/* Statistics status: [0] OVF sticky, any write clears */
+/* Statistics status: [0] OVF sticky, any write clears; [8] READ_CLEAR, RW: every counter read
+ * returns the value and clears it */
 #define KM_STATS_STATUS        (KM_WIN_PORT_CTR + 0x400u)
 #define KM_STATS_STATUS_OVF    (1u << 0)
-/* Statistics control: READ_CLEAR makes every counter read return the value and clear it */
-#define KM_STATS_CTRL          (KM_WIN_PORT_CTR + 0x404u)
-#define KM_STATS_CTRL_READ_CLEAR (1u << 0)
+#define KM_STATS_STATUS_READ_CLEAR (1u << 8)
 
 /* Permanence log */
 #define KM_PERM_LOG_ADDR(word) (KM_WIN_PERM_LOG + 4u * (word))

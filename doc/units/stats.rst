@@ -13,8 +13,8 @@ table-bus target (KM_TBL_STAT) and the diagnostic frame. Addresses are in ``regs
 
 Table-bus word address: bit 15 clear selects VL counter ``16 × vl + k``; set selects port word
 ``32 × c + k`` (0x8000 + ...) or the status word 0x8100. Any write clears the addressed counter
-(or the sticky overflow); a write reads 0. Word 0x8101 is STATS_CTRL: with READ_CLEAR set, a
-counter read returns the value and clears the counter in the same read-modify-write. Port and status requests are acked 3 cycles after
+(or the sticky overflow); a write reads 0. Status bit 8 is READ_CLEAR: while set, a counter
+read returns the value and clears the counter in the same read-modify-write. Port and status requests are acked 3 cycles after
 the request, VL requests at most 8.
 
 Per-VL counters
