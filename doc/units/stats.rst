@@ -1,12 +1,12 @@
 km_stats
 ========
 
-Per-port counters in flops, per-VL counters in one single-port RAM, event FIFOs, the statistics
-table-bus target (KM_TBL_STAT) and the diagnostic frame. Addresses are in ``regs.rst``.
+Per-port counters in two 1r1w RAMs, per-VL counters in one single-port RAM, event FIFOs, the
+statistics table-bus target (KM_TBL_STAT) and the diagnostic frame. Addresses are in ``regs.rst``.
 
 ::
 
-   all_sta_evt[c] ─► reg ─► km_stats_port (19 × 32-bit sat, 2 × 64-bit octets per channel)
+   all_sta_evt[c] ─► reg ─► deltas ─► sweep ─► km_ram_1r1w (24 × 32 + 2 × 64 per channel) RMW
    all_sta_vlevt[s] ─► km_stats_evq[s] ─► RR ─► issue ─► km_ram_1p (NUM_VL × 9 × 32) RMW
    host_all_tbus ─► decode ─► port | VL | status ─► ack (OR-ed)
    time.ic_pulse ─► km_stats_diag ─► sta_buf_diag (Avalon-ST)
@@ -14,8 +14,33 @@ table-bus target (KM_TBL_STAT) and the diagnostic frame. Addresses are in ``regs
 Table-bus word address: bit 15 clear selects VL counter ``16 × vl + k``; set selects port word
 ``32 × c + k`` (0x8000 + ...) or the status word 0x8100. Any write clears the addressed counter
 (or the sticky overflow); a write reads 0. Status bit 8 is READ_CLEAR: while set, a counter
-read returns the value and clears the counter in the same read-modify-write. Port and status requests are acked 3 cycles after
-the request, VL requests at most 8.
+read returns the value and clears the counter in the same read-modify-write. Status requests are acked 3 cycles after the request,
+port requests 5, VL requests at most 8.
+
+Per-port counters
+-----------------
+
+Every event bit adds to an 8-bit delta in flops, every octet length to a 19-bit one. A sweep
+visits one counter per cycle, channel by channel (26 slots each: 24 events, tx and rx octets),
+takes its delta (this cycle's event starts the next one) and adds it to the RAM word:
+
+=====  ================================================================================
+stage  work
+=====  ================================================================================
+s0     host op if requested, else the sweep's slot; RAM read; delta taken
+s1     RAM data; address compares with the three ops ahead (their writes land after this
+       op's read)
+s2     base = newest matching op's result, else RAM (0 if never written); 32-bit
+       saturating or 64-bit add (carry select); 0 written on a clear
+wr     RAM write; the host answer
+=====  ================================================================================
+
+A pass takes ``26 × NUM_CH`` cycles plus one per host op: 78 flight, well under the 255 events
+a delta holds, so an event on every bit of every channel in every cycle loses nothing
+(asserted). A host read is one op: it returns the RAM word plus the delta up to that cycle,
+and with READ_CLEAR writes 0, so no event falls between the read and the clear. A read of
+``_LO`` latches the high half; ``_HI`` answers the latch. The diagnostic frame's four counters
+per channel are copies taken as the sweep writes them (at most one pass, 156 ns, old).
 
 Per-VL counters
 ---------------
@@ -75,7 +100,8 @@ Assertions
 ``km_stats_vl_chk``: reads only in read slots, writes only in write slots, so never two accesses
 in one cycle; every RAM write belongs to an op or the zeroing sweep; host answered within 6
 cycles. ``km_stats_evq_chk``: no pop from empty, head stable, overflow exactly on push into full.
-``km_stats_chk``: one ack per statistics request within TBUS_TIMEOUT, rdata zero without ack,
+``km_stats_port_chk``: no delta full when an event arrives, octet deltas below 3/4 of their
+range, every host request answered exactly 3 cycles later. ``km_stats_chk``: one ack per statistics request within TBUS_TIMEOUT, rdata zero without ack,
 diagnostic stream stable while stalled, sop on the first beat, the sent pulse after eop.
 
 Known limits: the diagnostic VL ID is snooped only while DIAG_CTRL names that VL, so program

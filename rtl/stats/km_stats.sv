@@ -1,4 +1,4 @@
-// Statistics and diagnosis: per-port counters in flops, per-VL counters in RAM, event FIFOs,
+// Statistics and diagnosis: per-port and per-VL counters in RAM, event FIFOs, read-and-clear,
 // diagnostic frame.
 module km_stats
   import km_pkg::*;
@@ -20,10 +20,12 @@ module km_stats
 );
 
   localparam int DIAG_PORT_CTR = 4;
+  localparam int STATUS_READ_CLEAR_BIT = 8;
 
   logic                                               req_vld_s1;
   logic                                               req_we_s1;
   logic         [      15:0]                          req_addr_s1;
+  logic         [      31:0]                          host_all_tbus_wdata_s1;
   logic                                               port_side_s1;
   logic                                               status_s1;
   logic                                               port_vld;
@@ -37,6 +39,7 @@ module km_stats
   logic                                               evq_ovf;
   logic                                               ovf_q;
   logic                                               ovf_clear;
+  logic                                               read_clear_q;
   km_tbus_rsp_t                                       rsp_q;
   km_tbus_rsp_t                                       rsp_nxt;
   logic         [NUM_CH-1:0][DIAG_PORT_CTR-1:0][31:0] diag_ctr;
@@ -52,11 +55,13 @@ module km_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_we_s1   <= 1'b0;
+      req_we_s1 <= 1'b0;
       req_addr_s1 <= '0;
+      host_all_tbus_wdata_s1 <= '0;
     end else if (host_all_tbus_i.vld && host_all_tbus_i.tbl == KM_TBL_STAT) begin
-      req_we_s1   <= host_all_tbus_i.we;
+      req_we_s1 <= host_all_tbus_i.we;
       req_addr_s1 <= host_all_tbus_i.addr;
+      host_all_tbus_wdata_s1 <= host_all_tbus_i.wdata;
     end
   end
 
@@ -71,6 +76,7 @@ module km_stats
       .evt_i       (all_sta_evt_i),
       .host_vld_i  (port_vld),
       .host_we_i   (req_we_s1),
+      .read_clear_i(read_clear_q),
       .host_ch_i   (req_addr_s1[km_host_pkg::PORT_STRIDE_LOG2+:CH_W]),
       .host_word_i (req_addr_s1[km_host_pkg::PORT_STRIDE_LOG2-1:0]),
       .host_ack_o  (port_ack),
@@ -84,6 +90,7 @@ module km_stats
       .vlevt_i     (all_sta_vlevt_i),
       .host_vld_i  (vl_vld),
       .host_we_i   (req_we_s1),
+      .read_clear_i(read_clear_q),
       .host_vl_i   (req_addr_s1[km_host_pkg::VL_CTR_STRIDE_LOG2+:VL_W]),
       .host_ctr_i  (km_vl_ctr_e'(req_addr_s1[km_host_pkg::VL_CTR_STRIDE_LOG2-1:0])),
       .host_ack_o  (vl_ack),
@@ -99,13 +106,20 @@ module km_stats
     else if (evq_ovf || ovf_clear) ovf_q <= evq_ovf;
   end
 
+  // status bit 8: counter reads also clear (read-and-clear in one read-modify-write)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_clear_q <= 1'b0;
+    else if (ovf_clear) read_clear_q <= host_all_tbus_wdata_s1[STATUS_READ_CLEAR_BIT];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_ack_q   <= 1'b0;
       status_rdata_q <= '0;
     end else if (status_ack_q || (req_vld_s1 && status_s1)) begin
-      status_ack_q   <= req_vld_s1 && status_s1;
-      status_rdata_q <= (req_vld_s1 && status_s1 && !req_we_s1) ? 32'(ovf_q) : '0;
+      status_ack_q <= req_vld_s1 && status_s1;
+      status_rdata_q <= (req_vld_s1 && status_s1 && !req_we_s1) ?
+          (32'(ovf_q) | (32'(read_clear_q) << STATUS_READ_CLEAR_BIT)) : '0;
     end
   end
 

@@ -9,6 +9,7 @@ module km_stats_vl
     input  km_vl_evt_t [NUM_VLEVT_SRC-1:0] vlevt_i,
     input  logic                           host_vld_i,    // one cycle
     input  logic                           host_we_i,     // write clears the counter
+    input  logic                           read_clear_i,  // a read also clears the counter
     input  km_vl_idx_t                     host_vl_i,
     input  km_vl_ctr_e                     host_ctr_i,
     output logic                           host_ack_o,
@@ -33,7 +34,8 @@ module km_stats_vl
   typedef struct packed {
     logic          vld;
     logic          host;   // answer the host with the value read
-    logic          clear;  // write 0 (host write)
+    logic          clear;  // write 0 (host write, or read-and-clear)
+    logic          ret;    // answer the value read (host read)
     logic          zero;   // issued during the zeroing sweep: reads 0, writes nothing
     logic [AW-1:0] addr;
   } op_t;
@@ -44,6 +46,7 @@ module km_stats_vl
   logic                                   init_en;
   logic                                   host_pend_q;
   logic                                   host_pend_we_q;
+  logic                                   host_pend_rc_q;
   km_vl_idx_t                             host_vl_q;
   km_vl_ctr_e                             host_ctr_q;
   logic                                   host_issue;
@@ -127,12 +130,14 @@ module km_stats_vl
     if (!rst_n) begin
       host_pend_q    <= 1'b0;
       host_pend_we_q <= 1'b0;
+      host_pend_rc_q <= 1'b0;
       host_vl_q      <= '0;
       host_ctr_q     <= KM_VC_TX;
     end else if (host_vld_i || host_issue) begin
       host_pend_q <= host_vld_i;
       if (host_vld_i) begin
         host_pend_we_q <= host_we_i;
+        host_pend_rc_q <= read_clear_i && !host_we_i;
         host_vl_q      <= host_vl_i;
         host_ctr_q     <= host_ctr_i;
       end
@@ -177,7 +182,8 @@ module km_stats_vl
     if (host_issue) begin
       iss_nxt.vld   = 1'b1;
       iss_nxt.host  = 1'b1;
-      iss_nxt.clear = host_pend_we_q;
+      iss_nxt.clear = host_pend_we_q || host_pend_rc_q;
+      iss_nxt.ret   = !host_pend_we_q;
       iss_nxt.zero  = init_q;
       iss_nxt.addr  = ctr_addr(host_vl_q, host_ctr_q);
     end else if (evt_issue) begin
@@ -264,14 +270,14 @@ module km_stats_vl
       .rdata(ram_rdata)
   );
 
-  // host answer: the value before a clear is not returned, a write reads 0
+  // host answer: a read returns the value before its own clear, a write reads 0
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_q   <= 1'b0;
       rdata_q <= '0;
     end else if (ack_q || (phase_q == PH_READ && cmp_op_q.vld && cmp_op_q.host)) begin
       ack_q <= phase_q == PH_READ && cmp_op_q.vld && cmp_op_q.host;
-      rdata_q <= (phase_q == PH_READ && cmp_op_q.vld && cmp_op_q.host && !cmp_op_q.clear) ?
+      rdata_q <= (phase_q == PH_READ && cmp_op_q.vld && cmp_op_q.host && cmp_op_q.ret) ?
           cur_val : '0;
     end
   end
