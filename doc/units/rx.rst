@@ -11,7 +11,7 @@ Receive filter per channel and the redundancy manager behind it.
             │      └─ window compare ◄── win (8 registers) ◄── acc walker           ▼
             └─ VL lookup (vltab) ────────┘                           descriptor FIFO (4)
                                                                           │
-  ing[0..NUM_CH-1] ─► red: merge r0 ─► r1 RAM ─► r2 ─► r3 decide ─► output FIFO (8) ─► buf
+  ing[0..NUM_CH-1] ─► red: merge r0 ─► rs ─► r1 RAM ─► r2 ─► r3 decide ─► output FIFO (8) ─► buf
 
 Sub-modules
 -----------
@@ -180,11 +180,13 @@ time to close + lag; with all 8 busy a due window waits (late windows drop frame
 Redundancy manager
 ------------------
 
-r0 takes one descriptor per cycle, lowest channel first; a VL descriptor waits while a
-descriptor of the same VL is in r1..r4, so the state read always sees the previous update and no
-forwarding is needed (same-VL copies one per 5 cycles, different VLs one per cycle). A host
-read of SKEW takes the RAM port for one cycle, during which r0 takes nothing. r0 also waits
-unless the output FIFO has room for everything in flight.
+r0 takes one descriptor per cycle, lowest channel first, and registers it (rs); the VL table,
+deliver-all and state lookups are made from that register, so the grant never drives a RAM
+address or the deliver-all mux. A VL descriptor waits while a descriptor of the same VL is in
+rs..r4, so the state read always sees the previous update and no forwarding is needed (same-VL
+copies one per 6 cycles, different VLs one per cycle). A host read of SKEW takes the RAM port
+for one cycle, two after its request; r0 takes nothing the cycle before. r0 also waits unless
+the output FIFO has room for everything in flight.
 
 Decision (first-valid-wins): BE, deliver-all and fresh state (tag mismatch, reset) deliver. The
 ingress fresh flag is per channel and does not count here: after a restart the first copy is

@@ -10,7 +10,7 @@ module km_red_vltab
     input  logic                transition_i,
     input  km_tbus_req_t        tbus_req_i,
     output km_tbus_rsp_t        tbus_rsp_o,
-    output logic                tbus_rd_busy_o,  // the RAM read port is the host's this cycle
+    output logic                tbus_rd_busy_o,  // the RAM read port is the host's next cycle
     input  logic                lookup_vld_i,
     input  km_vl_idx_t          lookup_idx_i,
     output logic         [31:0] skew_max_o,      // active bank
@@ -52,26 +52,30 @@ module km_red_vltab
   end
 
   logic              rd_pend_q;
+  logic              rd_go_q;  // the host read has the port
   logic [ADDR_W-1:0] rd_addr_q;
   logic              rd_data_q;
   logic              rsp_ack_q;
   logic [      31:0] rsp_rdata_q;
   logic [      31:0] skew_rdata;
 
-  // the host read takes the port the cycle after its request; the merge holds off that cycle
+  // the host read takes the port two cycles after its request; the merge, whose lookup is a
+  // cycle after its grant, holds off the cycle before
   assign tbus_rd_busy_o = rd_pend_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_pend_q   <= 1'b0;
+      rd_go_q     <= 1'b0;
       rd_addr_q   <= '0;
       rd_data_q   <= 1'b0;
       rsp_ack_q   <= 1'b0;
       rsp_rdata_q <= '0;
     end else begin
       rd_pend_q <= rd_skew;
+      rd_go_q   <= rd_pend_q;
       if (rd_skew) rd_addr_q <= shadow_addr;
-      rd_data_q   <= rd_pend_q;
+      rd_data_q   <= rd_go_q;
       rsp_ack_q   <= rd_data_q || wr_skew;
       rsp_rdata_q <= rd_data_q ? skew_rdata : '0;
     end
@@ -91,7 +95,7 @@ module km_red_vltab
 
   for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
     logic bank_ren;
-    assign bank_ren = (rd_pend_q && (b == int'(rd_addr_q[VL_W])))
+    assign bank_ren = (rd_go_q && (b == int'(rd_addr_q[VL_W])))
         || (lookup_vld_i && ((b == int'(bank_active_i)) || transition_i));
 
     km_ram_1r1w #(
@@ -103,7 +107,7 @@ module km_red_vltab
         .waddr(tbus_req_i.addr[3+:VL_W]),
         .wdata(tbus_req_i.wdata),
         .ren  (bank_ren),
-        .raddr(rd_pend_q ? rd_addr_q[VL_W-1:0] : lookup_idx_i),
+        .raddr(rd_go_q ? rd_addr_q[VL_W-1:0] : lookup_idx_i),
         .rdata(skew_bank_rdata[b])
     );
   end
@@ -122,7 +126,7 @@ module km_red_vltab
       old_r1_q      <= 1'b0;
       deliver_all_o <= 1'b0;
     end else begin
-      if (rd_pend_q) rd_bank_q <= rd_addr_q[VL_W];
+      if (rd_go_q) rd_bank_q <= rd_addr_q[VL_W];
       if (lookup_vld_i) begin
         bank_r1_q <= bank_active_i;
         old_r1_q <= transition_i;

@@ -21,7 +21,7 @@ module km_redundancy
 
   localparam int OUT_DEPTH = 8;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int PIPE = 4;  // r1..r4 between acceptance and the output FIFO
+  localparam int PIPE = 5;  // rs, r1..r4 between acceptance and the output FIFO
   localparam int SN_W = 8;
   localparam int SN_CYCLE = 255;  // SN runs 1..255, then 1 again
   localparam int SN_AHEAD_MAX = 127;
@@ -42,8 +42,9 @@ module km_redundancy
   localparam int STATE_W = $bits(red_state_t);
 
   // ---------------------------------------------------------------- r0: merge
-  // Lowest channel first [T10]. A descriptor waits while one of its VL is in r1..r4, so the
-  // state read sees every earlier update of that VL without forwarding.
+  // Lowest channel first [T10]. A descriptor waits while one of its VL is in rs..r4, so the
+  // state read sees every earlier update of that VL without forwarding. The granted descriptor
+  // is registered (rs) before the table and state lookups.
   logic       [   NUM_CH-1:0] blocked;
   logic       [   NUM_CH-1:0] grant;
   logic                       accept;
@@ -95,6 +96,22 @@ module km_redundancy
   logic sel_is_vl;
   assign sel_is_vl = sel_desc.cls != KM_CLS_BE;
 
+  // ---------------------------------------------------------------- rs: selected descriptor
+  logic       rs_vld_q;
+  km_rxdesc_t rs_desc_q;
+  logic       rs_is_vl;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_vld_q <= 1'b0;
+    else rs_vld_q <= accept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) rs_desc_q <= sel_desc;
+  end
+
+  assign rs_is_vl = rs_vld_q && (rs_desc_q.cls != KM_CLS_BE);
+
   // pipeline occupancy and VL of every stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,15 +151,15 @@ module km_redundancy
       .tbus_req_i    (host_all_tbus_i),
       .tbus_rsp_o    (red_host_tbus_o),
       .tbus_rd_busy_o(tbus_rd_busy),
-      .lookup_vld_i  (accept && sel_is_vl),
-      .lookup_idx_i  (sel_desc.vl),
+      .lookup_vld_i  (rs_is_vl),
+      .lookup_idx_i  (rs_desc_q.vl),
       .skew_max_o    (skew_max_r1),
       .skew_max_old_o(skew_max_old_r1),
       .old_vld_o     (old_vld_r1),
       .deliver_all_o (deliver_all_r1)
   );
 
-  assign state_ren = accept && sel_is_vl;
+  assign state_ren = rs_is_vl;
 
   km_ram_1r1w #(
       .DEPTH(NUM_VL),
@@ -153,7 +170,7 @@ module km_redundancy
       .waddr(state_waddr),
       .wdata(state_wdata),
       .ren  (state_ren || sweep_ren),
-      .raddr(state_ren ? sel_desc.vl : sweep_idx),
+      .raddr(state_ren ? rs_desc_q.vl : sweep_idx),
       .rdata(state_rdata_r1)
   );
 
@@ -163,11 +180,11 @@ module km_redundancy
   logic       r1_last_expired_q;
   logic       r1_zero_expired_q;
   always_ff @(posedge clk) begin
-    if (accept) begin
-      r1_desc_q    <= sel_desc;
-      r1_seen_q    <= state_valid_q[sel_desc.vl];
-      r1_last_expired_q <= last_expired_q[sel_desc.vl];
-      r1_zero_expired_q <= zero_expired_q[sel_desc.vl];
+    if (rs_vld_q) begin
+      r1_desc_q         <= rs_desc_q;
+      r1_seen_q         <= state_valid_q[rs_desc_q.vl];
+      r1_last_expired_q <= last_expired_q[rs_desc_q.vl];
+      r1_zero_expired_q <= zero_expired_q[rs_desc_q.vl];
     end
   end
 
@@ -182,7 +199,7 @@ module km_redundancy
   logic              r2_old_vld_q;
   logic              r2_deliver_all_q;
   always_ff @(posedge clk) begin
-    if (pipe_vld_q[0]) begin
+    if (pipe_vld_q[1]) begin
       r2_desc_q         <= r1_desc_q;
       r2_seen_q         <= r1_seen_q;
       r2_last_expired_q <= r1_last_expired_q;
@@ -235,7 +252,7 @@ module km_redundancy
   tcmp_t      r3_deadline;
 
   always_ff @(posedge clk) begin
-    if (pipe_vld_q[1]) begin
+    if (pipe_vld_q[2]) begin
       r3_desc_q         <= r2_desc_q;
       r3_state_q        <= r2_state_q;
       r3_fresh_q        <= fresh_r2;
@@ -278,7 +295,7 @@ module km_redundancy
     end
   end
 
-  assign state_wen = pipe_vld_q[2] && r3_is_vl && deliver_r3;
+  assign state_wen = pipe_vld_q[3] && r3_is_vl && deliver_r3;
   assign state_waddr = r3_desc_q.vl;
   assign state_zero_wen = state_wen && (r3_desc_q.sn == '0);
   assign state_wdata = state_new;
@@ -335,9 +352,9 @@ module km_redundancy
       r4_vld_q        <= 1'b0;
       red_sta_vlevt_o <= '0;
     end else begin
-      r4_vld_q <= pipe_vld_q[2];
+      r4_vld_q <= pipe_vld_q[3];
       red_sta_vlevt_o <= '{
-          vld: pipe_vld_q[2] && !deliver_r3,
+          vld: pipe_vld_q[3] && !deliver_r3,
           ctr: KM_VC_REDUNDANT,
           vl: r3_desc_q.vl
       };
@@ -345,7 +362,7 @@ module km_redundancy
   end
 
   always_ff @(posedge clk) begin
-    if (pipe_vld_q[2]) r4_q <= '{keep: deliver_r3, desc: r3_desc_q};
+    if (pipe_vld_q[3]) r4_q <= '{keep: deliver_r3, desc: r3_desc_q};
   end
 
   // ---------------------------------------------------------------- output FIFO
