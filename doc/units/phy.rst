@@ -3,7 +3,10 @@ km_phy_if
 
 PHY interface of one channel: an XGMII, a GMII and an MII adapter, each with its own FIFO per
 direction, the transmit rate routing, the receive rate mux, launch hold, the SFD mark and
-stopped-clock handling.
+stopped-clock handling. ``km_phy_if`` holds the PHY-clock resets and clock monitors;
+``km_phy_if_tx`` the transmit half (routing, gates, gearboxes, FIFOs, adapters, fill, underrun
+and dead-clock events), ``km_phy_if_rx`` the receive half (collectors, FIFOs, gearboxes, rate
+mux, SFD and adapter drop events).
 
 ::
 
@@ -171,8 +174,21 @@ missing pulse is sent, a pulse without its start word gets a start word and an e
 its late events are swallowed once the clock returns. Words arriving after the return are
 dropped up to the next start word.
 
-Frames dropped at a stopped transmit clock are not counted: no ``km_port_evt_t`` field means
-this (``underrun`` is an empty FIFO inside a frame).
+Drop counters (``phy_sta_evt_o``; several sources in one cycle queue, one event a cycle):
+
+=============  ==================================================================================
+event          counted
+=============  ==================================================================================
+underrun       an empty transmit FIFO inside a frame
+phy_dead       per transmit frame a gate loses: cut when its clock stops inside it, or dropped from
+               its start word on while the gate is not live. The tail of a frame already in the
+               FIFO when the clock stops, behind a closed frame, is not counted
+sfd_drop       per GMII/MII frame the collector drops: rx_er, or a value other than preamble or
+               SFD, before the SFD; carrier that ends in the preamble. Only while the adapter is
+               open
+adapter_drop   per start word the rate mux consumes without forwarding: a closed adapter's, or a
+               waiting one past ``RX_WAIT_FILL_MAX``
+=============  ==================================================================================
 
 SFD mark and latencies
 ----------------------

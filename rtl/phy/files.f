@@ -9,4 +9,6 @@ rtl/phy/km_phy_gmii_rx.sv
 rtl/phy/km_phy_mii_rx.sv
 rtl/phy/km_phy_rx_gearbox.sv
 rtl/phy/km_phy_rx_mux.sv
+rtl/phy/km_phy_if_tx.sv
+rtl/phy/km_phy_if_rx.sv
 rtl/phy/km_phy_if.sv

@@ -11,7 +11,8 @@ module km_phy_gmii_rx
     input  logic                  rx_er_i,
     output logic                  fifo_wvalid_o,
     output km_phy_rx_byte_t       fifo_wdata_o,
-    output logic                  sfd_tgl_o
+    output logic                  sfd_tgl_o,
+    output logic                  sfd_drop_tgl_o  // flips per frame dropped before its SFD
 );
 
   typedef enum logic [1:0] {
@@ -32,6 +33,8 @@ module km_phy_gmii_rx
   km_phy_rx_byte_t       entry_s1;
   logic                  sfd_s0;
   logic                  sfd_tgl_q;
+  logic                  sfd_drop_s0;
+  logic                  sfd_drop_tgl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -51,12 +54,15 @@ module km_phy_gmii_rx
     entry_nxt.kind = KM_RXB_DATA;
     entry_nxt.data = rxd_s0;
     sfd_s0         = 1'b0;
+    sfd_drop_s0    = 1'b0;
     unique case (state_q)
       ST_IDLE, ST_PREAMBLE: begin
         if (!rx_dv_s0) begin
-          state_nxt = ST_IDLE;  // carrier without SFD: nothing was written
+          state_nxt   = ST_IDLE;  // carrier without SFD: nothing was written
+          sfd_drop_s0 = (state_q == ST_PREAMBLE);
         end else if (rx_er_s0) begin
-          state_nxt = ST_DROP;
+          state_nxt   = ST_DROP;
+          sfd_drop_s0 = 1'b1;
         end else if (rxd_s0 == ETH_SFD) begin
           sfd_s0         = 1'b1;
           entry_vld_nxt  = 1'b1;
@@ -65,7 +71,8 @@ module km_phy_gmii_rx
         end else if (rxd_s0 == ETH_PREAMBLE) begin
           state_nxt = ST_PREAMBLE;
         end else begin
-          state_nxt = ST_DROP;
+          state_nxt   = ST_DROP;
+          sfd_drop_s0 = 1'b1;
         end
       end
       ST_FRAME: begin
@@ -117,8 +124,17 @@ module km_phy_gmii_rx
     end
   end
 
-  assign fifo_wvalid_o = entry_vld_s1;
-  assign fifo_wdata_o  = entry_s1;
-  assign sfd_tgl_o     = sfd_tgl_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfd_drop_tgl_q <= 1'b0;
+    end else if (sfd_drop_s0) begin
+      sfd_drop_tgl_q <= ~sfd_drop_tgl_q;
+    end
+  end
+
+  assign fifo_wvalid_o  = entry_vld_s1;
+  assign fifo_wdata_o   = entry_s1;
+  assign sfd_tgl_o      = sfd_tgl_q;
+  assign sfd_drop_tgl_o = sfd_drop_tgl_q;
 
 endmodule

@@ -146,14 +146,14 @@ bind km_phy_if km_phy_if_chk u_km_phy_if_chk (
     .phy_rxm_sfd_o        (phy_rxm_sfd_o),
     .xgmii_rx_clk_i       (xgmii_rx_clk_i),
     .xgmii_rx_rst_n       (xgmii_rx_rst_n),
-    .xgmii_rx_wvalid      (xgmii_rx_wvalid),
-    .xgmii_rx_wready      (xgmii_rx_wready),
+    .xgmii_rx_wvalid      (u_rx.xgmii_rx_wvalid),
+    .xgmii_rx_wready      (u_rx.xgmii_rx_wready),
     .gmii_rx_clk_i        (gmii_rx_clk_i),
     .gmii_rx_rst_n        (gmii_rx_rst_n),
-    .gmii_rx_wvalid       (gmii_rx_wvalid),
-    .gmii_rx_wready       (gmii_rx_wready),
+    .gmii_rx_wvalid       (u_rx.gmii_rx_wvalid),
+    .gmii_rx_wready       (u_rx.gmii_rx_wready),
     .mii_rx_clk_i         (mii_rx_clk_i),
     .mii_rx_rst_n         (mii_rx_rst_n),
-    .mii_rx_wvalid        (mii_rx_wvalid),
-    .mii_rx_wready        (mii_rx_wready)
+    .mii_rx_wvalid        (u_rx.mii_rx_wvalid),
+    .mii_rx_wready        (u_rx.mii_rx_wready)
 );

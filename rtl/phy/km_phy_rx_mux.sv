@@ -17,7 +17,9 @@ module km_phy_rx_mux
     output logic                        vld_o,
     output km_xgmii_t                   word_o,
     output km_rate_e                    rate_o,
-    output logic                        sfd_o
+    output logic                        sfd_o,
+    output logic      [NUM_ADAPTER-1:0] open_o,        // adapters whose frames are taken
+    output logic      [NUM_ADAPTER-1:0] drop_o         // a frame start dropped here
 );
 
   // SFD pulses minus start words per adapter: a pulse may come before or after its start word
@@ -367,6 +369,19 @@ module km_phy_rx_mux
     end
   end
 
+  // a start word consumed and not forwarded: a closed adapter's, or one that could not wait
+  logic [NUM_ADAPTER-1:0] drop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= start_cnt & ~taken;
+    end
+  end
+
+  assign open_o = open_q;
+  assign drop_o = drop_q;
   assign vld_o  = vld_q;
   assign word_o = word_q;
   assign rate_o = rate_q;

@@ -20,7 +20,8 @@ module km_phy_tx_gate
     output logic                     flush_req_n_o,  // registered; asserts asynchronously there
     input  logic                     flush_ack_i,    // PHY-side flush level, PHY clock
     // held frames discarded here, so the adapter's launch count stays aligned [T1]
-    output logic      [LAUNCH_W-1:0] skip_gray_o
+    output logic      [LAUNCH_W-1:0] skip_gray_o,
+    output logic                     drop_o          // one per frame cut or dropped here
 );
 
   typedef enum logic [1:0] {
@@ -47,6 +48,7 @@ module km_phy_tx_gate
   logic        [LAUNCH_W-1:0] skip_bin_q;
   logic        [LAUNCH_W-1:0] skip_gray_q;
   logic        [LAUNCH_W-1:0] skip_bin_nxt;
+  logic                       drop_q;
 
   // reset value 1: the PHY side starts in flush, asserted with the reset
   km_sync_2ff #(
@@ -161,6 +163,18 @@ module km_phy_tx_gate
     end
   end
 
+  // A frame is lost once: cut when the clock stops inside it, or dropped from its start word on.
+  // The tail of a frame already past the gate and still in the FIFO goes uncounted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= 1'b0;
+    end else begin
+      drop_q <= ((state_q == ST_LIVE) && (state_nxt == ST_DEAD) && (stream_open_q || stream_open_nxt))
+          || (discard && in_start);
+    end
+  end
+
+  assign drop_o        = drop_q;
   assign flush_req_n_o = flush_req_n_q;
   assign skip_gray_o   = skip_gray_q;
 
