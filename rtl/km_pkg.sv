@@ -40,6 +40,8 @@ package km_pkg;
   // ---------------------------------------------------------------- constants
   localparam logic [15:0] ETH_PCF = 16'h891D;
   localparam logic [15:0] ETH_PAUSE = 16'h8808;
+  localparam logic [15:0] ETH_DIAG = 16'h88B5;         // diagnostic frame, local experimental
+  localparam logic [7:0] DIAG_FORMAT = 8'd1;            // its first payload byte
   localparam logic [15:0] PAUSE_OPCODE = 16'h0001;
   localparam logic [47:0] PAUSE_DA = 48'h0180_C200_0001;
   localparam int PCF_BYTES = 64;                    // with FCS
