@@ -227,6 +227,7 @@ module km_top
   km_port_evt_t    [NUM_CH-1:0]        sync_sta_evt;
   km_port_evt_t    [NUM_CH-1:0]        sch_sta_evt;
   km_port_evt_t    [NUM_CH-1:0]        txm_sta_evt;
+  logic            [NUM_CH-1:0]        txm_sta_diag_sent;
   km_port_evt_t    [NUM_CH-1:0]        rxm_sta_evt;
   km_port_evt_t    [NUM_CH-1:0]        phy_sta_evt;
   km_port_evt_t    [NUM_CH-1:0]        ing_sta_evt;
@@ -478,6 +479,7 @@ module km_top
     .sta_host_tbus_o     (sta_host_tbus),
     .all_sta_evt_i       (all_sta_evt),
     .all_sta_vlevt_i     (all_sta_vlevt),
+    .txm_sta_diag_sent_i (txm_sta_diag_sent),
     .sync_all_status_i   (sync_all_status),
     .sta_buf_diag_vld_o  (sta_buf_diag_vld),
     .buf_sta_diag_rdy_i  (buf_sta_diag_rdy),
@@ -552,7 +554,8 @@ module km_top
       .phy_txm_rdy_i      (phy_txm_rdy[c]),
       .txm_phy_xgmii_o    (txm_phy_xgmii[c]),
       .txm_phy_rate_o     (txm_phy_rate[c]),
-      .txm_sta_evt_o      (txm_sta_evt[c])
+      .txm_sta_evt_o      (txm_sta_evt[c]),
+      .txm_sta_diag_sent_o(txm_sta_diag_sent[c])
     );
 
     km_phy_if #(
