@@ -85,4 +85,14 @@ package km_mac_pkg;
   endfunction
   /* verilator lint_on UNUSEDPARAM */
 
+  // transmit frame record, framing end to its /T/ word
+  typedef struct packed {
+    logic     aborted;
+    logic     diag;     // the statistics unit's diagnostic frame
+    km_src_e  src;
+    km_cell_t head;
+    km_len_t  len;
+    km_len_t  octets;
+  } km_txrec_t;
+
 endpackage

@@ -27,13 +27,14 @@ module km_tx_mac
     input  logic         phy_txm_rdy_i,
     output km_xgmii_t    txm_phy_xgmii_o,
     output km_rate_e     txm_phy_rate_o,
-    output km_port_evt_t txm_sta_evt_o
+    output km_port_evt_t txm_sta_evt_o,
+    output logic         txm_sta_diag_sent_o   // a diagnostic frame's copy has been sent
 );
 
   import km_mac_pkg::*;
 
   // CH: one instance per channel, the body is the same for all;
-  // host_all_regs_i: path_lat only; time_all_time_i: ns only
+  // host_all_regs_i: path_lat and station_mac only; time_all_time_i: ns only
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDPARAM */
   localparam int UNUSED_CH = CH;
@@ -43,7 +44,6 @@ module km_tx_mac
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int SKID_DEPTH = 2;
-  localparam int REC_DEPTH = 2;  // frames between framing end and their /T/ word: at most one
   localparam int FRAME_CNT_W = 3;  // frames from sop accepted to framing end: at most 3
   localparam int TAIL1_IDLES = LANES - FCS_BYTES - 1;  // FCS, /T/, idles
   localparam int ABORT_IDLES = LANES - 2;  // /E/, /T/, idles
@@ -60,14 +60,6 @@ module km_tx_mac
     km_beat_t   beat;
     km_txmeta_t meta;
   } skid_entry_t;
-
-  typedef struct packed {
-    logic     aborted;
-    km_src_e  src;
-    km_cell_t head;
-    km_len_t  len;
-    km_len_t  octets;
-  } frame_rec_t;
 
   // ---------------------------------------------------------------- input skid buffer
   skid_entry_t [SKID_DEPTH-1:0] skid_q;
@@ -133,6 +125,10 @@ module km_tx_mac
   logic lower_end;
   logic [FRAME_CNT_W-1:0] lower_num_now;
   logic sop_acc;
+  logic diag_q;  // the frame being framed is a diagnostic frame
+  logic diag_beat0;
+  logic diag_beat1;
+  logic [47:0] station;
   logic fr_end;
 
   logic chunk_vld_q;
@@ -146,7 +142,7 @@ module km_tx_mac
   logic discard_pop;
   logic meta_load;
   logic rec_push;
-  frame_rec_t rec_nxt;
+  km_txrec_t rec_nxt;
 
   // data and pad chunk sizes
   logic [NBYTES_W-1:0] beat_bytes;
@@ -316,6 +312,7 @@ module km_tx_mac
     rec_push = 1'b0;
     rec_nxt = '{
         aborted: 1'b0,
+        diag: diag_q,
         src: meta_q.src,
         head: meta_q.head,
         len: meta_q.len,
@@ -341,7 +338,9 @@ module km_tx_mac
               chunk_nxt  = pre_chunk;
               meta_load  = 1'b1;
               count_nxt  = '0;
-              if ((head_meta.rate == KM_RATE_10G) && !to_lane0) begin
+              // idles inserted before /S/ repay the deficit, held frames included; only a rate
+              // change starts afresh
+              if ((head_meta.rate == KM_RATE_10G) && (head_meta.rate == last_rate_q)) begin
                 dic_nxt = (dic_q > DIC_W'(pre_skip)) ? dic_q - DIC_W'(pre_skip) : '0;
               end else begin
                 dic_nxt = '0;
@@ -419,6 +418,26 @@ module km_tx_mac
     end else if (meta_load) begin
       meta_q <= head_meta;
       last_rate_q <= head_meta.rate;
+    end
+  end
+
+  // A diagnostic frame is recognized by its header: source = station address, Ethertype 0x88B5,
+  // format byte 1 (bytes 6-14, in beats 0 and 1).
+  assign station = host_all_regs_i.station_mac;
+  assign diag_beat0 = (head_beat.data[55:48] == station[47:40])
+      && (head_beat.data[63:56] == station[39:32]);
+  assign diag_beat1 = (head_beat.data[31:0] == {station[7:0], station[15:8], station[23:16],
+                                                station[31:24]})
+      && (head_beat.data[47:32] == {ETH_DIAG[7:0], ETH_DIAG[15:8]})
+      && (head_beat.data[55:48] == DIAG_FORMAT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_q <= 1'b0;
+    end else if (fr_pop && (count_q == '0)) begin
+      diag_q <= diag_beat0 && !head_beat.eop;
+    end else if (fr_pop && (count_q == LEN_W'(LANES))) begin
+      diag_q <= diag_q && diag_beat1;
     end
   end
 
@@ -510,87 +529,22 @@ module km_tx_mac
   assign txm_phy_rate_o  = word.rate;
 
   // ---------------------------------------------------------------- frame records and done
-  frame_rec_t [REC_DEPTH-1:0] rec_q;
-  logic rec_wr_ptr_q;
-  logic rec_rd_ptr_q;
-  logic [1:0] rec_cnt_q;
-  logic rec_pop;
-  frame_rec_t rec_head;
-  logic word_acc;
-  logic [15:0] path_lat;
-  logic [32:0] start_lo_q;
-  logic [31:0] start_hi_q;
-  logic done_vld_q;
-  km_txdone_t done_q;
-  km_port_evt_t evt_q;
-
-  assign word_acc = word_vld && phy_txm_rdy_i;
-  assign rec_pop  = word_acc && word.has_eof;
-  assign rec_head = rec_q[rec_rd_ptr_q];
-
-  always_ff @(posedge clk) begin
-    if (rec_push) begin
-      rec_q[rec_wr_ptr_q] <= rec_nxt;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_wr_ptr_q <= 1'b0;
-      rec_rd_ptr_q <= 1'b0;
-      rec_cnt_q <= '0;
-    end else begin
-      if (rec_push) rec_wr_ptr_q <= !rec_wr_ptr_q;
-      if (rec_pop) rec_rd_ptr_q <= !rec_rd_ptr_q;
-      if (rec_push != rec_pop) rec_cnt_q <= rec_push ? rec_cnt_q + 2'd1 : rec_cnt_q - 2'd1;
-    end
-  end
-
-  always_comb begin
-    unique case (word.rate)
-      KM_RATE_1G: path_lat = host_all_regs_i.path_lat[KM_RATE_1G];
-      KM_RATE_100M: path_lat = host_all_regs_i.path_lat[KM_RATE_100M];
-      default: path_lat = host_all_regs_i.path_lat[KM_RATE_10G];
-    endcase
-  end
-
-  // start time: the low half is added when /S/ is accepted, the high half at the /T/ word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_lo_q <= '0;
-      start_hi_q <= '0;
-    end else if (word_acc && word.has_sof) begin
-      start_lo_q <= {1'b0, time_all_time_i.ns[31:0]} + 33'(path_lat);
-      start_hi_q <= time_all_time_i.ns[63:32];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_vld_q <= 1'b0;
-      done_q <= '0;
-      evt_q <= '0;
-    end else begin
-      done_vld_q <= rec_pop;
-      evt_q <= '0;
-      if (rec_pop) begin
-        done_q <= '{
-            aborted: rec_head.aborted,
-            src: rec_head.src,
-            head: rec_head.head,
-            len: rec_head.len,
-            start_ns: {start_hi_q + 32'(start_lo_q[32]), start_lo_q[31:0]}
-        };
-        evt_q.tx <= !rec_head.aborted;
-        evt_q.tx_octets <= rec_head.aborted ? '0 : rec_head.octets;
-        evt_q.abort <= rec_head.aborted;
-      end
-    end
-  end
-
-  assign txm_all_done_vld_o = done_vld_q;
-  assign txm_all_done_o = done_q;
-  assign txm_sta_evt_o = evt_q;
+  km_tx_mac_done u_done (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .path_lat_i (host_all_regs_i.path_lat),
+      .now_ns_i   (time_all_time_i.ns),
+      .rec_push_i (rec_push),
+      .rec_i      (rec_nxt),
+      .word_acc_i (txm_phy_vld_o && phy_txm_rdy_i),
+      .word_sof_i (word.has_sof),
+      .word_eof_i (word.has_eof),
+      .word_rate_i(word.rate),
+      .done_vld_o (txm_all_done_vld_o),
+      .done_o     (txm_all_done_o),
+      .evt_o      (txm_sta_evt_o),
+      .diag_sent_o(txm_sta_diag_sent_o)
+  );
 
   // ---------------------------------------------------------------- PAUSE
   km_tx_mac_pause u_pause (

@@ -207,9 +207,9 @@ bind km_tx_mac km_tx_mac_chk u_chk (
     .skid_cnt_i         (skid_cnt_q),
     .skid_push_i        (skid_push),
     .skid_pop_i         (skid_pop),
-    .rec_cnt_i          (rec_cnt_q),
+    .rec_cnt_i          (u_done.rec_cnt_q),
     .rec_push_i         (rec_push),
-    .rec_pop_i          (rec_pop),
+    .rec_pop_i          (u_done.rec_pop),
     .pack_fill_i        (u_pack.fill_q),
     .pack_insert_i      (u_pack.insert),
     .pack_end_i         (u_pack.fill_end)
