@@ -11,6 +11,7 @@ module km_stats
     output km_tbus_rsp_t sta_host_tbus_o,
     input km_port_evt_t [NUM_CH-1:0] all_sta_evt_i,  // OR of every source, per channel
     input  km_vl_evt_t      [NUM_VLEVT_SRC-1:0]  all_sta_vlevt_i,    // 0 buf_mgr, 1 redundancy, 2.. ingress per channel
+    input logic [NUM_CH-1:0] txm_sta_diag_sent_i,  // a diagnostic frame's copy left the MAC
     input km_sync_status_t sync_all_status_i,
     output logic sta_buf_diag_vld_o,
     input logic buf_sta_diag_rdy_i,
@@ -144,6 +145,7 @@ module km_stats
       .sync_status_i(sync_all_status_i),
       .tbus_i       (host_all_tbus_i),
       .port_ctr_i   (diag_ctr),
+      .tx_sent_i    (|txm_sta_diag_sent_i),
       .diag_vld_o   (sta_buf_diag_vld_o),
       .diag_rdy_i   (buf_sta_diag_rdy_i),
       .diag_o       (sta_buf_diag_o),

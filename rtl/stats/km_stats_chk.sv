@@ -14,7 +14,8 @@ module km_stats_chk
     input logic         sta_buf_diag_vld_o,
     input logic         buf_sta_diag_rdy_i,
     input km_avst_tx_t  sta_buf_diag_o,
-    input logic         sta_host_diag_sent_o
+    input logic         sta_host_diag_sent_o,
+    input logic         diag_pend
 );
 
   logic stat_req;
@@ -55,9 +56,9 @@ module km_stats_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     sta_buf_diag_vld_o |-> (sta_buf_diag_o.beat.sop == !in_frame_q));
 
-  a_diag_sent_at_eop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (sta_buf_diag_vld_o && buf_sta_diag_rdy_i && sta_buf_diag_o.beat.eop) |=> sta_host_diag_sent_o);
+  // sent comes from the transmit MACs, after the frame was handed to the buffer
+  a_diag_sent_after_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) sta_host_diag_sent_o |-> $past(diag_pend));
 
 endmodule
 
@@ -69,5 +70,6 @@ bind km_stats km_stats_chk u_km_stats_chk (
     .sta_buf_diag_vld_o  (sta_buf_diag_vld_o),
     .buf_sta_diag_rdy_i  (buf_sta_diag_rdy_i),
     .sta_buf_diag_o      (sta_buf_diag_o),
-    .sta_host_diag_sent_o(sta_host_diag_sent_o)
+    .sta_host_diag_sent_o(sta_host_diag_sent_o),
+    .diag_pend           (u_diag.pend_q)
 );

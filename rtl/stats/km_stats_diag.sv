@@ -15,15 +15,14 @@ module km_stats_diag
     input km_tbus_req_t tbus_i,  // snooped for the VL ID
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_CH-1:0][DIAG_PORT_CTR-1:0][31:0] port_ctr_i,
+    input logic tx_sent_i,  // a transmit MAC sent a diagnostic frame's copy
     output logic diag_vld_o,
     input logic diag_rdy_i,
     output km_avst_tx_t diag_o,
     output logic diag_sent_o
 );
 
-  localparam logic [15:0] ETH_DIAG = 16'h88B5;  // local experimental Ethertype
   localparam logic [47:0] BCAST = 48'hFFFF_FFFF_FFFF;
-  localparam logic [7:0] DIAG_FORMAT = 8'd1;
   localparam int HDR_BYTES = 14;
   localparam int STATUS_BYTES = 28;
   localparam int PORT_BYTES = 4 * DIAG_PORT_CTR;
@@ -58,6 +57,7 @@ module km_stats_diag
   km_avst_tx_t                      out_q;
   logic                             sent_q;
   logic                             sent_nxt;
+  logic                             pend_q;  // a frame went to the buffer, not yet reported sent
   logic        [        47:0]       dest;
 
   // multi-byte fields most significant byte first
@@ -152,7 +152,13 @@ module km_stats_diag
     end
   end
 
-  assign sent_nxt = out_vld_q && diag_rdy_i && out_q.beat.eop;
+  // sent: the first copy the transmit MACs report for a frame handed over, once per frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pend_q <= 1'b0;
+    else if (trigger || (pend_q && tx_sent_i)) pend_q <= trigger;
+  end
+
+  assign sent_nxt = pend_q && tx_sent_i && !trigger;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sent_q <= 1'b0;
