@@ -18,7 +18,8 @@ Transmit
 =================  ==========================================================================
 sub-module         role
 =================  ==========================================================================
-km_tx_mac          skid buffer, framer, CRC stage, frame records, done and events
+km_tx_mac          skid buffer, framer, CRC stage, diagnostic-frame recognition
+km_tx_mac_done     frame records (framing end to /T/), start time, done and events
 km_tx_mac_pack     writes chunks of up to 8 bytes at any lane of a 16-lane window, emits full
                    words into the output register
 km_tx_mac_pause    PAUSE timer
@@ -49,7 +50,8 @@ held frame (meta.hold)     lane 0, and the word carries ``hold``
 rate differs from last     lane 0 (a word never mixes two rates)
 10 Gbit/s                  next lane 0 or 4; DIC: the IDLE chunk deletes up to 3 idles while
                            the deficit stays within 0..3, otherwise PRE inserts them and the
-                           deficit drops by as many; a held frame or a rate change clears it
+                           deficit drops by as many, held frames included (their lane-0 /S/
+                           repays it); a rate change clears it
 1 Gbit/s, 100 Mbit/s       where the IFG ends, any lane
 =========================  ================================================================
 
@@ -70,6 +72,8 @@ txm_all_done_*          one per frame, in send order, the cycle after its /T/ wo
 txm_sta_evt_o           tx with tx_octets (destination through FCS, pad included) per sent
                         frame; abort per aborted frame; same cycle as done
 txm_sch_paused_o        PAUSE timer running, from the cycle after the load
+txm_sta_diag_sent_o     with done, for a frame sent (not aborted) whose source is the station
+                        address, Ethertype 0x88B5 and first payload byte 1: the diagnostic frame
 ======================  =====================================================================
 
 Abort: a pulse targets the newest frame that is not held and whose framing has not ended (its

@@ -90,9 +90,10 @@ bytes     field
 ========  ==================================================
 
 The payload is 60 bytes bench and 76 flight (at least 46); no FCS (the MAC adds it; an RC frame
-gets its SN from the writer). ``sta_host_diag_sent_o`` pulses once per frame, when the transmit
-MAC has reported it done (not aborted) on every channel it was queued on; DIAG_SENT is raised
-then.
+gets its SN from the writer). ``sta_host_diag_sent_o`` (DIAG_SENT) pulses once per frame, when the
+first transmit MAC reports a copy of it sent (done, not aborted); a frame whose copies are all
+dropped raises nothing. The MACs recognize the frame by its header (source, Ethertype, format
+byte), so a host frame built the same way would count too.
 
 Assertions
 ----------
