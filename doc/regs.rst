@@ -211,7 +211,7 @@ offset  name         access  fields                        reset
 ====  ============  ==============================================
 bit   name          set on
 ====  ============  ==============================================
-0     DIAG_SENT     diagnostic frame sent (eop)
+0     DIAG_SENT     diagnostic frame left a MAC
 1     RX_AVAIL      a frame became available in an RX queue
 2     STATS_OVF     a statistics event FIFO overflowed
 3     SYNC_CHANGE   sync state changed
