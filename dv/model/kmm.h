@@ -241,6 +241,7 @@ int64_t kmm_cc_index(const kmm_es_t *es, uint64_t t);  /* cycle containing t */
 int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *f, uint64_t t);
 void kmm_es_advance(kmm_es_t *es, uint64_t now);    /* stage TT dispatches due by now + lead */
 int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int phy_err);
+void kmm_es_phy_drop(kmm_es_t *es, int ch, int counter);  /* sfd_drop, adapter_drop, phy_dead */
 void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len);  /* count a sent frame */
 void kmm_es_be_left(kmm_es_t *es, int ch, uint64_t sof);  /* the BE head started at sof */
 void kmm_es_be_hol(kmm_es_t *es, uint64_t now);  /* drop BE heads past HOL_TIMEOUT + slack */

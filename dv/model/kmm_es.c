@@ -565,6 +565,10 @@ static int window_hit(kmm_es_t *es, int ch, int vl, uint64_t t, int *entry, uint
   return 0;
 }
 
+/* A frame a PHY adapter or the rate mux drops (sfd_drop, adapter_drop) or a dead PHY clock cuts
+ * (phy_dead): its port counter. */
+void kmm_es_phy_drop(kmm_es_t *es, int ch, int counter) { es->pc[ch][counter]++; }
+
 /* An RX pool whose limit is below one maximum frame refuses every reservation [R7]. */
 static int rx_pool_short(const kmm_cfg_t *c, int cls) {
   int limit = c->pool_limit[3 + cls];
@@ -620,7 +624,9 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
   }
   uint64_t dest = kmm_dest(f);
   uint16_t et = kmm_ethertype(f);
-  if (dest == 0x0180C2000001ull && et == KMM_ETH_PAUSE && f->b[14] == 0 && f->b[15] == 1) {
+  // PAUSE to the reserved multicast or the station address, 64..1518 bytes, FCS good
+  if ((dest == 0x0180C2000001ull || dest == c->station_mac) && et == KMM_ETH_PAUSE &&
+      f->b[14] == 0 && f->b[15] == 1) {
     pc[KMM_PC_PAUSE_RX]++;
     return KMM_RX_PAUSE;
   }
@@ -644,48 +650,47 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     }
     *vl_out = idx;
     uint64_t *vc = es->vc[idx];
-    if (rx_pool_short(c, e->cls)) {  // refused whole at sop: no VL event [R7]
-      pc[KMM_PC_NO_BUFFER]++;
-      return KMM_RX_NO_BUFFER;
-    }
-    if (f->len > e->mfs) {
-      vc[KMM_VC_MFS_DROP]++;
-      return KMM_RX_MFS;
-    }
     kmm_rxvl_t *s = &es->rxvl[ch][idx];
     int fresh = s->fresh || s->tag != vl_id;
     int sn = f->b[f->len - 5];
     int win = -1;
     uint64_t win_cyc = 0;
     int64_t base = s->base;
-    if (e->cls == KMM_CLS_TT) {
-      if (!window_hit(es, ch, idx, t, &win, &win_cyc)) {
-        vc[KMM_VC_TT_DROP]++;
-        return KMM_RX_TT_WINDOW;
-      }
-    } else if (!rc_police(es, idx, e, s->base, fresh, t, &base)) {
-      vc[KMM_VC_BAG_VIOL]++;
-      return KMM_RX_BAG;
-    }
-    if (e->integrity && !fresh && sn != 0) {
+    int refused = -1;  // the VL counter of the first failing check
+    if (f->len > e->mfs)
+      refused = KMM_VC_MFS_DROP;
+    else if (e->cls == KMM_CLS_TT && !window_hit(es, ch, idx, t, &win, &win_cyc))
+      refused = KMM_VC_TT_DROP;
+    else if (e->cls != KMM_CLS_TT && !rc_police(es, idx, e, s->base, fresh, t, &base))
+      refused = KMM_VC_BAG_VIOL;
+    else if (e->integrity && !fresh && sn != 0) {
       int d = kmm_sn_dist(s->psn, sn);
-      if (d < 1 || d > 1 + e->mcfl) {
-        vc[KMM_VC_INTEGRITY]++;
-        return KMM_RX_INTEGRITY;
-      }
+      if (d < 1 || d > 1 + e->mcfl) refused = KMM_VC_INTEGRITY;
     }
-    // integrity-valid: commit the receive state; rx_ok counts every copy the ingress filter
-    // accepts, so delivered = rx_ok - redundant
-    vc[KMM_VC_RX_OK]++;
+    // the checks run whether or not the RX pool reserves: a refusal counts its own reason [R7]
+    if (refused >= 0) {
+      vc[refused]++;
+      if (!fresh) s->psn = sn;  // a refused frame resynchronizes SN integrity; B is kept
+      return refused == KMM_VC_MFS_DROP   ? KMM_RX_MFS
+             : refused == KMM_VC_TT_DROP  ? KMM_RX_TT_WINDOW
+             : refused == KMM_VC_BAG_VIOL ? KMM_RX_BAG
+                                          : KMM_RX_INTEGRITY;
+    }
+    // accepted: the receive state is written even if the buffer then refuses the frame
     s->fresh = 0;
     s->tag = vl_id;
     s->psn = sn;
-    if (e->cls == KMM_CLS_TT) {
+    if (e->cls == KMM_CLS_TT)
       es->win_cc[ch][win] = win_cyc + 1;
-      vc[KMM_VC_TT_RX]++;
-    } else {
+    else
       s->base = base;
+    if (rx_pool_short(c, e->cls)) {
+      pc[KMM_PC_NO_BUFFER]++;
+      return KMM_RX_NO_BUFFER;
     }
+    // rx_ok counts every copy the ingress filter accepts, so delivered = rx_ok - redundant
+    vc[KMM_VC_RX_OK]++;
+    if (e->cls == KMM_CLS_TT) vc[KMM_VC_TT_RX]++;
     kmm_red_t *r = &es->red[idx];
     int rfresh = r->fresh || r->tag != vl_id;
     int deliver;

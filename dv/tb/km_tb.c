@@ -409,6 +409,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
         tb_sb_be_absent();
         tb_txchk_be_dropped();
         if (tb.check_counters) tb_readback();
+        tb_diag_readback();
         tb_commit_readback();
       }
       break;
@@ -467,6 +468,7 @@ void km_tb_phy_tx_byte(int ch, int rate, int i, int b) {
   tb_phy_tx_byte(ch, rate, i);
   if (i < 2048) tb.txbuf[ch][rate][i] = (uint8_t)b;
   if (i == 5) tb_txchk_sof(ch, rate);
+  if (i == 13) tb_diag_tx_head(ch, tb.txbuf[ch][rate]);
 }
 
 void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int err, int len) {
@@ -479,6 +481,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
     tb_error("frame sent on ch%d before the block was enabled", ch);
     return;
   }
+  if (tb_diag_tx(ch, &f, sof_dut)) return;
   tb_pcfchk_tx(ch, rate, &f, sof_dut, err);
   tb_sb_tx(ch, rate, &f, sof_dut, err);
   if (!err) kmm_net_from_es(&tb.net, ch, &f, (uint64_t)sof_sim);
@@ -492,6 +495,10 @@ int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, int *lane4, int *err_at) 
   tb_phyq_ent_t *e = &q->e[q->head];
   if (rate != (e->rate >= 0 ? e->rate : tb.es.cfg.rate[ch])) return 0;  // follows commits
   if (e->due > dut_ns) return 0;
+  if (e->lane4 >= 2) {  // no SFD the adapter accepts: dropped before the MAC
+    if (rate == KMM_RATE_10G) tb_error("ch%d: badsfd/preer frame on XGMII", ch);
+    if (!tb.in_reset_grace) kmm_es_phy_drop(&tb.es, ch, KMM_PC_SFD_DROP);
+  }
   tb.phy_cur[ch] = *e;
   tb.phy_cur[ch].rate = rate;
   q->head = (q->head + 1) % TB_PHYQ;
@@ -536,6 +543,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_order_final();
   tb_phy_final();
   tb_sc_final();
+  tb_diag_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

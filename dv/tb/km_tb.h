@@ -46,7 +46,7 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -150,11 +150,16 @@ typedef struct {
   uint64_t enable_at;               /* opt enable_at: sim ns before which CTRL.EN stays 0 */
 } tb_sc_t;
 
-/* Counter reads under load (opt ctr_poll <reads in flight>) [R5]. */
+/* Counter reads under load (opt ctr_poll <reads in flight>) [R5]; with opt ctr_clear the reads
+ * run with READ_CLEAR over VL and port counters and each value adds to its counter's sum. */
 typedef struct {
   int on, next_vl, next_k;
   uint64_t reads;
   uint32_t last[KMM_MAX_VL][KMM_NUM_VC];
+  int clear, clear_set, on_ports, next_ch, next_pk;
+  uint32_t octet_lo[KMM_MAX_CH][KMM_NUM_PC];
+  uint64_t cleared_vl[KMM_MAX_VL][KMM_NUM_VC];
+  uint64_t cleared_pc[KMM_MAX_CH][KMM_NUM_PC];
 } tb_poll_t;
 
 typedef struct {
@@ -263,6 +268,14 @@ void tb_order_be(int ch, double sof);
 void tb_order_final(void);
 /* dead PHY clocks and the link partner's rate (km_tb_phy.c) */
 int tb_phy_opt(const char *name, const char *line);
+/* diagnostic frame and interrupts (km_tb_diag.c) */
+int tb_diag_opt(const char *name, const char *line);
+void tb_diag_enable(void);
+void tb_diag_tx_head(int ch, const uint8_t *b);
+int tb_diag_tx(int ch, const kmm_frame_t *f, double sof);
+void tb_diag_read_done(const tb_wb_tag_t *t, uint32_t data);
+void tb_diag_readback(void);
+void tb_diag_final(void);
 void tb_phy_tx_byte(int ch, int rate, int i);
 int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
@@ -282,6 +295,7 @@ void tb_sc_tick(int cc_valid, unsigned cc_num, long long cc_start, int ic_valid,
 void tb_sc_final(void);
 void tb_poll_tick(void);            /* counter reads while traffic runs */
 void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
+extern const uint32_t tb_port_word[KMM_NUM_PC];  /* port counter words in model order */
 
 #ifdef __cplusplus
 }

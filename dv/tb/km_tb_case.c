@@ -274,7 +274,7 @@ int tb_load_case(const char *path) {
       tb_net_frame_t *n = &tb.netf[tb.nnet];
       n->ch = atoi(a);
       n->t_rel = strtoull(b, NULL, 0);
-      n->lane4 = strstr(c3, "lane4") != NULL;
+      n->lane4 = strstr(c3, "lane4") ? 1 : strstr(c3, "badsfd") ? 2 : strstr(c3, "preer") ? 3 : 0;
       const char *e = strstr(c3, "err=");
       n->err_at = e ? atoi(e + 4) : -1;
       const char *r = strstr(c3, "rate=");  // sent at this rate whatever the partner's bank
@@ -364,12 +364,15 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
       else if (tb_pcfchk_opt(a, v)) {
       } else if (tb_order_opt(a, v)) {
-      } else if (tb_phy_opt(a, line)) continue;
+      } else if (tb_phy_opt(a, line) || tb_diag_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;
       else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;
       else if (!strcmp(a, "enable_at")) tb.sc.enable_at = v;
       else if (!strcmp(a, "ctr_poll")) tb.poll.on = (int)v;
-      else tb_error("case: unknown option %s", a);
+      else if (!strcmp(a, "ctr_clear")) {  // READ_CLEAR reads of VL and port counters
+        tb.poll.on = (int)v;
+        tb.poll.clear = 1;
+      } else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);
     }

@@ -105,6 +105,10 @@ package km_tb_dpi_pkg;
     input real sfd_dut
   );
   import "DPI-C" function void km_tb_phy_rx_end(input int ch);
+  import "DPI-C" function void km_tb_irq(
+    input int  level,
+    input real dut_ns
+  );
   import "DPI-C" function int km_tb_clk_gated(input int id);
   import "DPI-C" function int km_tb_clk_stopped(input int id);
   import "DPI-C" function int km_tb_phy_tx_dead(

@@ -92,8 +92,9 @@ module km_tb_gmii #(
     len = km_tb_phy_rx_poll(CH, RATE, dut_now(), lane4, err_at);
     if (len == 0) return;
     frame_open = 1;
-    for (int i = 0; i < PREAMBLE_55; i++) push_byte(1'b1, 8'h55);
-    push_byte(1'b1, 8'hD5, 1'b0, 1'b1);
+    // lane4 on GMII: 2 sends a wrong SFD, 3 raises rx_er in the preamble (dropped, sfd_drop)
+    for (int i = 0; i < PREAMBLE_55; i++) push_byte(1'b1, 8'h55, 1'(lane4 == 3 && i == 3));
+    push_byte(1'b1, lane4 == 2 ? 8'h5D : 8'hD5, 1'b0, 1'(lane4 < 2));
     for (int i = 0; i < len; i++) push_byte(1'b1, 8'(km_tb_phy_rx_byte(CH, i)), 1'(i == err_at));
     for (int i = 0; i < IFG_BYTES; i++) push_byte(1'b0, 8'h00);
   endtask

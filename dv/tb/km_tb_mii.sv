@@ -105,8 +105,9 @@ module km_tb_mii #(
     len = km_tb_phy_rx_poll(CH, RATE, dut_now(), lane4, err_at);
     if (len == 0) return;
     frame_open = 1;
-    for (int i = 0; i < PREAMBLE_NIBBLES; i++) push_nib(1'b1, 4'h5);
-    push_nib(1'b1, 4'hD, 1'b0, 1'b1);  // the SFD's second nibble carries its time stamp
+    // lane4 on MII: 2 sends a wrong SFD, 3 raises rx_er in the preamble (dropped, sfd_drop)
+    for (int i = 0; i < PREAMBLE_NIBBLES; i++) push_nib(1'b1, 4'h5, 1'(lane4 == 3 && i == 6));
+    push_nib(1'b1, lane4 == 2 ? 4'h5 : 4'hD, 1'b0, 1'(lane4 < 2));  // SFD's second nibble: stamp
     for (int i = 0; i < len; i++) begin
       b = 8'(km_tb_phy_rx_byte(CH, i));
       push_nib(1'b1, b[3:0], 1'(i == err_at));

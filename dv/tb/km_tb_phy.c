@@ -150,6 +150,7 @@ int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f) {
   s->cut_seen = 1;
   s->cut_sof = sof;
   s->cut_end = tb.now_dut;
+  kmm_es_phy_drop(&tb.es, ch, KMM_PC_PHY_DEAD);
   double tail = tb.now_dut - t_abs(s->start_rel);
   printf("tb: ch%d frame from %.0f ns cut by the dead clock: %d bytes on the wire, ended %.0f ns "
          "after the clock returned\n",
@@ -208,6 +209,7 @@ uint64_t tb_phy_ctr_slack(int ch, int k) {
   switch (k) {
     case KMM_PC_TX: case KMM_PC_ABORT: case KMM_PC_UNDERRUN: case KMM_PC_HOL_DROP:
     case KMM_PC_Q_DROP: case KMM_PC_TT_LATE: case KMM_PC_TT_FLUSH: case KMM_PC_TT_EMPTY:
+    case KMM_PC_PHY_DEAD:  // the model counts the cut frame; frames dropped whole may add
       return n;
     case KMM_PC_TX_OCTETS:
       return n * KMM_MAX_FRAME;
@@ -277,6 +279,7 @@ int tb_phy_rx_stale(int ch, int rate, double sfd) {
   if (rate == es->cfg.rate[ch]) return 0;
   if (es->old_valid && rate == es->old_cfg->rate[ch] && sfd < (double)es->trans_until) return 0;
   stale_rx++;
+  kmm_es_phy_drop(es, ch, KMM_PC_ADAPTER_DROP);
   printf("tb: ch%d frame at rate %d with SFD at %.0f ns, outside TRANSITION: not received\n", ch,
          rate, sfd);
   return 1;

@@ -8,7 +8,7 @@
 static const int rate_code[KMM_NUM_RATE] = {KM_RATE_10G, KM_RATE_1G, KM_RATE_100M};
 
 /* Port counter words in model order (octet counters read LO, which latches HI, then HI). */
-static const uint32_t port_word[KMM_NUM_PC] = {
+const uint32_t tb_port_word[KMM_NUM_PC] = {
     KM_PC_TX,         KM_PC_RX,        KM_PC_FCS_ERR,  KM_PC_RUNT,     KM_PC_OVERSIZE,
     KM_PC_PHY_ERR,    KM_PC_PAUSE_RX,  KM_PC_ABORT,    KM_PC_UNDERRUN, KM_PC_NO_BUFFER,
     KM_PC_UNKNOWN_VL, KM_PC_ADDR_DROP, KM_PC_PCF_RX,   KM_PC_PCF_DROP, KM_PC_HOL_DROP,
@@ -109,7 +109,7 @@ void tb_program(void) {
   tb_wb_write(KM_BANK, KM_BANK_SEL);
   // counters are RAM and flops that a reset may leave anywhere: clear the ones we check
   for (int ch = 0; ch < c->num_ch; ch++)
-    for (int k = 0; k < KMM_NUM_PC; k++) tb_wb_write(KM_PORT_CTR_ADDR(ch, port_word[k]), 0);
+    for (int k = 0; k < KMM_NUM_PC; k++) tb_wb_write(KM_PORT_CTR_ADDR(ch, tb_port_word[k]), 0);
   tb_wb_write(KM_STATS_STATUS, 0);  // clears the sticky overflow
   for (int v = 0; v < c->num_vl; v++)
     if (c->vl[v].valid)
@@ -119,6 +119,7 @@ void tb_program(void) {
 void tb_enable(void) {
   tb_wb_write(KM_CH_EN, (uint32_t)tb.cfg.ch_en);
   tb_wb_write(KM_CTRL, KM_CTRL_EN | (tb.cfg.be_promisc ? KM_CTRL_BE_PROMISC : 0));
+  tb_diag_enable();
 }
 
 void tb_readback(void) {
@@ -126,9 +127,9 @@ void tb_readback(void) {
   tb_wb_read(KM_STATS_STATUS, TB_RD_STATS, 0, 0);
   for (int ch = 0; ch < c->num_ch; ch++)
     for (int k = 0; k < KMM_NUM_PC; k++) {
-      tb_wb_read(KM_PORT_CTR_ADDR(ch, port_word[k]), TB_RD_PORT, ch, k);
+      tb_wb_read(KM_PORT_CTR_ADDR(ch, tb_port_word[k]), TB_RD_PORT, ch, k);
       if (k >= KMM_PC_TX_OCTETS)  // the high word, latched by the low read
-        tb_wb_read(KM_PORT_CTR_ADDR(ch, port_word[k] + 1), TB_RD_PORT, ch, k + 100);
+        tb_wb_read(KM_PORT_CTR_ADDR(ch, tb_port_word[k] + 1), TB_RD_PORT, ch, k + 100);
     }
   for (int v = 0; v < c->num_vl; v++) {
     if (!c->vl[v].valid) continue;
@@ -148,6 +149,10 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     tb_poll_read_done(t, data);
     return;
   }
+  if (t->kind == TB_RD_DIAG) {
+    tb_diag_read_done(t, data);
+    return;
+  }
   if (t->kind >= TB_RD_COMMIT) {
     tb_commit_read_done(t, data);
     return;
@@ -165,7 +170,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
   } else if (t->kind == TB_RD_PORT) {
     int ch = t->a, k = t->b;
     if (k >= 100) {
-      uint64_t got = (uint64_t)data << 32 | octet_lo[ch][k - 100];
+      uint64_t got = ((uint64_t)data << 32 | octet_lo[ch][k - 100]) + tb.poll.cleared_pc[ch][k - 100];
       uint64_t want = tb.es.pc[ch][k - 100];
       // the MAC may stop counting an oversize frame's octets past the maximum frame
       uint64_t slack = k - 100 == KMM_PC_RX_OCTETS ? tb.es.rx_octets_slack[ch] : 0;
@@ -180,31 +185,25 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     }
     uint64_t want = tb.es.pc[ch][k];
     uint64_t dead = tb_phy_ctr_slack(ch, k);  // frames a dead PHY clock took, counted somewhere
+    uint64_t got = data + tb.poll.cleared_pc[ch][k];  // plus what READ_CLEAR polls took
     if (k == KMM_PC_TT_EMPTY) {
       // the block may dispatch empty slots between its enable and the first traffic cycle
       uint64_t cycles = (uint64_t)((tb.t0 - tb.enable_dut) / (double)kmm_cc_dur(&tb.es)) + 2;
       uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch] + dead + tb.sc.tt_empty_slack[ch];
-      if (data < want || data > want + slack)
-        tb_error("port %d counter tt_empty = %u, model %llu (+%llu before traffic)", ch, data,
-                 (unsigned long long)want, (unsigned long long)slack);
-      return;
-    }
-    if (k == KMM_PC_FCS_ERR) {
-      // a frame with a PHY error may also fail its FCS (/E/ replaces a byte): either count holds
-      uint64_t phy = tb.es.pc[ch][KMM_PC_PHY_ERR];
-      if (data < want || data > want + phy)
-        tb_error("port %d counter fcs_err = %u, model %llu (+%llu PHY-error frames)", ch, data,
-                 (unsigned long long)want, (unsigned long long)phy);
+      if (got < want || got > want + slack)
+        tb_error("port %d counter tt_empty = %llu, model %llu (+%llu before traffic)", ch,
+                 (unsigned long long)got, (unsigned long long)want, (unsigned long long)slack);
       return;
     }
     if (dead) {
-      if (data < want || data > want + dead)
-        tb_error("port %d counter %s = %u, model %llu (+%llu frames of the dead clock)", ch,
-                 kmm_pc_name[k], data, (unsigned long long)want, (unsigned long long)dead);
+      if (got < want || got > want + dead)
+        tb_error("port %d counter %s = %llu, model %llu (+%llu frames of the dead clock)", ch,
+                 kmm_pc_name[k], (unsigned long long)got, (unsigned long long)want,
+                 (unsigned long long)dead);
       return;
     }
-    if (data != (uint32_t)(want > 0xFFFFFFFFull ? 0xFFFFFFFFull : want))
-      tb_error("port %d counter %s = %u, model %llu", ch, kmm_pc_name[k], data,
+    if (got != (want > 0xFFFFFFFFull ? 0xFFFFFFFFull : want))
+      tb_error("port %d counter %s = %llu, model %llu", ch, kmm_pc_name[k], (unsigned long long)got,
                (unsigned long long)want);
   } else if (t->kind == TB_RD_VL) {
     uint64_t want = tb.es.vc[t->a][t->b];
@@ -213,8 +212,9 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     if (tb.rx_no_drop && drop && (data || want))  // the case sends only legal frames
       tb_error("VL %d dropped received frames: %s = %u (model %llu), none expected", t->a,
                kmm_vc_name[t->b], data, (unsigned long long)want);
-    if (data != (uint32_t)want)
-      tb_error("VL %d counter %s = %u, model %llu", t->a, kmm_vc_name[t->b], data,
-               (unsigned long long)want);
+    uint64_t got = data + tb.poll.cleared_vl[t->a][t->b];  // plus what READ_CLEAR polls took
+    if (got != want)
+      tb_error("VL %d counter %s = %llu, model %llu", t->a, kmm_vc_name[t->b],
+               (unsigned long long)got, (unsigned long long)want);
   }
 }

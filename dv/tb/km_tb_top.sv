@@ -329,6 +329,15 @@ module km_tb_top;
   ))
   else $error("local time did not increase");
 
+  // irq_o to the C side on each change, as the host sees it on clk_wb
+  logic irq_seen = 1'b0;
+  always @(posedge clk_wb) begin
+    if (irq !== irq_seen) begin
+      irq_seen <= irq;
+      km_tb_irq(int'(irq === 1'b1), dut_now());
+    end
+  end
+
   // statistics read latency under load (+tbus_mon)
   km_tb_tbus_mon u_tbus_mon (
       .clk  (clk_core),

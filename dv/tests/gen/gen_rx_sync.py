@@ -72,7 +72,8 @@ def gen_rx_babble():
 
 def gen_rx_sn():
     """SN integrity across the wrap: losses on one channel within MCFL, a loss beyond MCFL on
-    ch1 (integrity_err on ch1 only), then a sender restart with SN 0 that both channels take."""
+    ch1 (one integrity_err on ch1, which then resynchronizes: its SN 20 is delivered when ch0's
+    copy has a bad FCS), then a sender restart with SN 0 that both channels take."""
     rng = random.Random(22)
     c = new_case("rx_sn", "Receive: SN wrap with one-channel loss, loss past MCFL, restart")
     common_regs(c, ["10G", "10G"])
@@ -87,10 +88,15 @@ def gen_rx_sn():
     lost_ch1 = {255, 2, 3}                 # within MCFL: dist 2 and 3 <= 1 + MCFL
     lost_ch0 = {250, 7}
     past_mcfl = set(range(12, 16))         # ch1 misses 4 in a row: 16 is dist 5 > 3
+    bad_fcs_ch0 = 20                       # only ch1, resynchronized at 16, can deliver it
     t = 1000
     for s in seq:
         f = vl_wire_frame(0x0A01, s, rng.randrange(80, 300), rng)
-        if s not in lost_ch0:
+        if s == bad_fcs_ch0:
+            bad = bytearray(f)
+            bad[-3] ^= 0x08
+            c.net_frame(0, t, bytes(bad))
+        elif s not in lost_ch0:
             c.net_frame(0, t, f)
         if s not in lost_ch1 and s not in past_mcfl:
             c.net_frame(1, t + 500, f)
