@@ -179,8 +179,9 @@ Receive, synchronization and commit tests
 -----------------------------------------
 
 Cases from ``dv/tests/gen/gen_rx_sync.py``, make fragment ``dv/tb/rx_sync.mk``. Environment
-additions: the model refuses every frame of a class whose RX pool limit is below one maximum
-frame (``no_buffer``, nothing else counted); ``bank``/``commit`` case records load a table set
+additions: the model refuses the reservation of every frame of a class whose RX pool limit is
+below one maximum frame (a frame the checks accept counts ``no_buffer``, one they refuse its VL
+reason); ``bank``/``commit`` case records load a table set
 into the shadow bank with its image CRC (zlib, the specification's image order), write
 COMMIT_CRC, COMMIT_CYCLE and COMMIT, and read COMMIT_STATUS and RATE_ACTIVE after TRANSITION
 (``km_tb_commit.c``); the model takes dispatch and acceptance tables per communication cycle
@@ -198,8 +199,9 @@ tb_rx_babble      bench 10G   TT VL: three frames per window (one accepted)    R
                               beside them delivered untouched
 tb_rx_sn          bench 10G   RC SN 240 → 29 across the wrap, losses within    R2
                               MCFL on each channel, then 4 lost on ch1
-                              (integrity_err on ch1 only, 14 frames), sender
-                              restart at SN 0 (ch1 recovers); TT SN wrap with
+                              (one integrity_err on ch1, which resynchronizes
+                              and delivers SN 20 when ch0's copy has a bad
+                              FCS), sender restart at SN 0; TT SN wrap with
                               255 lost on ch0
 tb_rx_err         bench 1G +  runt 63/64, oversize 1519/1518, PHY error, FCS,  R7, R11
                   100M        unknown and rx-disabled VL, station filter,
@@ -245,6 +247,58 @@ commit (either-bank verdicts during TRANSITION beyond the TT windows), a commit 
 channel mask (binding at admission), TT ring flush on a commit (no case drops a VL from a
 channel), no_buffer from a pool that fills (only a pool below one maximum frame), rate changes
 to 100 Mbit/s at a commit (tb_tx_rate does them).
+
+Receive path and statistics tests
+---------------------------------
+
+Cases from ``dv/tests/gen/gen_rx_stats.py``, make fragment ``dv/tb/rx_stats.mk``. Environment
+additions: ``net`` options ``badsfd`` and ``preer`` (GMII/MII: a wrong SFD, rx_er in the
+preamble; the model counts ``sfd_drop``), a frame on a closed adapter after TRANSITION counts
+``adapter_drop`` and a frame cut by a dead transmit clock ``phy_dead``; ``opt ctr_clear`` sets
+READ_CLEAR and reads every VL and port counter in turn under traffic, adding each value to the
+counter's sum, and the readback checks sum + last read against the model; ``opt diag`` and
+``opt irq`` (``km_tb_diag.c``) enable the diagnostic frame and IRQ_ENABLE, check each
+diagnostic frame's content, period and counters, read IRQ_STATUS on every rise of irq_o, clear
+it (W1C) and check masked sources only in IRQ_STATUS; ``km_diag_check.py`` decodes the
+diagnostic frames from the pcap with tshark.
+
+===================  ==========  ============================================  =========
+test                 config      what                                          fails on
+===================  ==========  ============================================  =========
+tb_rx_rate_tt        bench       both channels through all six rate pairs,     retire lag
+                     all rates   one commit every 3 cycles; ch1's first frame  of the last
+                                 after a boundary TT at the centre of a ±1 us  frame's rate
+                                 window, ch0's 200 ns before its close; ch0
+                                 at 100M from reset, first frame TT
+tb_rx_frag,          bench 10G   fragments of 1-5 bytes, runts of 44/63 bytes  rx, fcs_err,
+tb_rx_frag_mii       + 1G, 100M  with good and bad FCS to the station, to a    addr_drop,
+                                 foreign address and to a VL, each followed    octets
+                                 by a good frame
+tb_rx_babble_pool    bench 10G   babbling TT (4 per cycle, one outside the     no VL
+                     + 1G        window) and RC at 4x BAG, RX TT and RC pools  reason
+                                 of 8 cells: tt_drop, bag_violation,           counted
+                                 no_buffer
+tb_rx_port_drops     bench 1G    wrong SFD and rx_er in the preamble on GMII   not counted
+                     + 100M      and MII, a commit swaps the rates, the
+                                 partner's frame on the old rate after
+                                 TRANSITION
+tb_tx_pause_station  bench 1G    PAUSE of 64, 200 and 1000 bytes to the        delivered
+                     + 10G       station address holds BE on its channel       as BE
+tb_stats_clear       bench 10G   line-rate minimum frames both ways, READ_     clear
+                                 CLEAR reads of every VL and port counter,     returns 0
+                                 two in flight
+tb_diag_irq          bench 1G    diagnostic frame every 5 integration cycles   DIAG_SENT
+                     + 100M      on both channels (content, period, counters;  before the
+                                 tshark decode); DIAG_SENT and one commit      frame left
+                                 each ok, late, bad CRC by interrupt,
+                                 RX_AVAIL masked
+tb_irq_sync          bench 10G   SC role behind two SMs: SYNC_CHANGE and       –
+                                 RX_AVAIL by interrupt, DIAG_SENT masked
+===================  ==========  ============================================  =========
+
+Per-port counters under line-rate events on every channel are tb_stats_load and
+tb_stats_load_flight (every port counter checked exactly at the end) and tb_stats_clear (read
+and cleared under load). STATS_OVF is not driven by any test.
 
 TT frames across a VL move; the block as synchronization master
 ---------------------------------------------------------------
@@ -607,7 +661,7 @@ Not yet covered
 * tt_late and tt_flush at the top level.
 * no_buffer; q_drop over reference limits is checked as a count only in tb_tx_pause: the model
   does not predict pool occupancy there; tb_tx_rate follows the BE queues (``be_drop 3``).
-* Diagnostic frame; interrupts.
+* The STATS_OVF interrupt (no test overflows an event FIFO).
 * Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
   tests take about 6 minutes with three in parallel on 8 cores.
 
@@ -622,7 +676,8 @@ point                               model
 ==================================  ===========================================================
 port rx, rx_octets                  every received frame counts, PAUSE included ("any verdict")
 rx_octets of an oversize frame      anything from 1,519 to its length (a MAC may stop counting)
-fcs_err with a PHY error            may count as well as phy_err (/E/ replaces a byte)
+MAC errors                          exactly one of phy_err, runt, oversize, fcs_err, in that
+                                    order (specified); a fragment of 4 bytes or less is a runt
 VL rx_ok                            frames delivered to the host (register map), not copies that
                                     pass ingress
 first-valid-wins, fresh state       the redundancy state per VL (last delivered SN and time) is

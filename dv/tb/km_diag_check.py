@@ -33,7 +33,7 @@ def main():
             errors.append(f"ch{ch}: {len(rows)} diagnostic frames, at least 3 expected")
         prev = None
         for i, (t, dst, src, data) in enumerate(rows):
-            payload = bytes.fromhex(data.replace(":", ""))[:-4]  # FCS shown as data here
+            payload = bytes.fromhex(data.replace(":", ""))
             if dst != "ff:ff:ff:ff:ff:ff" or src != STATION:
                 errors.append(f"ch{ch} frame {i}: {dst} from {src}")
             if len(payload) < 28 + 16 * num_ch or payload[0] != 1 or payload[6] != num_ch:

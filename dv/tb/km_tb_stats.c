@@ -72,8 +72,14 @@ static void port_cleared(tb_poll_t *p, int ch, int b, uint32_t data) {
     return;
   }
   p->cleared_pc[ch][k] += data;
-  uint64_t slack = tb_phy_ctr_slack(ch, k);
-  if (k != KMM_PC_TT_EMPTY && p->cleared_pc[ch][k] > tb.es.pc[ch][k] + slack)
+  // receive counters only: the block counts a sent frame before the tb sees it leave the PHY
+  static const int rx_side[] = {KMM_PC_RX,        KMM_PC_FCS_ERR,   KMM_PC_RUNT,
+                                KMM_PC_OVERSIZE,  KMM_PC_PHY_ERR,   KMM_PC_PAUSE_RX,
+                                KMM_PC_NO_BUFFER, KMM_PC_UNKNOWN_VL, KMM_PC_ADDR_DROP,
+                                KMM_PC_PCF_RX,    KMM_PC_PCF_DROP};
+  int rx = 0;
+  for (unsigned i = 0; i < sizeof(rx_side) / sizeof(rx_side[0]); i++) rx |= rx_side[i] == k;
+  if (rx && p->cleared_pc[ch][k] > tb.es.pc[ch][k])
     tb_error("port %d counter %s: %llu read and cleared under load, the model has counted %llu",
              ch, kmm_pc_name[k], (unsigned long long)p->cleared_pc[ch][k],
              (unsigned long long)tb.es.pc[ch][k]);

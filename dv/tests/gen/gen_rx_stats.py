@@ -263,10 +263,10 @@ def gen_diag_irq():
     c.lines.append(f"commit {30 * cc + 9000} 0 {32} crc")
     end = 60 * cc
     sn = 0
-    for t in range(3000, end - 20000, 9000):
+    for t in range(3000, end - 20000, 30000):  # one frame per 30 us and channel: MII keeps up
         for ch in range(2):
-            if (t // 9000) % 3:
-                f = fcs(be_frame(STATION, PEER, rng.randrange(60, 200), rng))
+            if (t // 30000) % 3:
+                f = fcs(be_frame(STATION, PEER, rng.randrange(60, 120), rng))
             else:
                 f = vl_wire_frame(0x0F02, sn, 80, rng)
                 sn = next_sn(sn) if ch else sn
