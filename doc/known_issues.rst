@@ -68,9 +68,10 @@ Weaknesses
   reports done.
 * ``km_rx_mac``: a receive gap under 5 bytes can cut the earlier frame, which then ends flagged
   ``phy_err``.
-* ``km_phy_if``: GMII/MII frames dropped for a missing SFD, frames discarded on a
-  non-selected adapter, and transmit frames discarded on a dead PHY clock are not counted (no
-  counter field in ``km_port_evt_t``).
+* ``km_phy_if``: ``phy_dead`` counts a frame cut or dropped at the transmit gate; the tail of a
+  frame already in the adapter FIFO, behind a closed frame, when the clock stops is lost
+  uncounted. ``sfd_drop`` counts only while the adapter is open (the toggle crosses two core
+  cycles after the drop).
 * ``km_phy_if``: during TRANSITION a start word of the second receive adapter waits only while
   its FIFO fill stays under 4 words (10-20 cycles) behind the other adapter's frame, then that
   frame is dropped; on simultaneous starts the lower adapter wins; the XGMII receive FIFO
@@ -98,7 +99,12 @@ Weaknesses
   may count a moved copy as ``tt_flush``; an RC VL that becomes TT is outside the rule (its
   queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
-  exactly its 8-cycle bound under full load (tb_stats_load), with no margin.
+  exactly its 8-cycle bound under full load (tb_stats_load), with no margin. The diagnostic
+  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT follows
+  the first copy a MAC reports; the MACs recognize the frame by its header, so a host frame with
+  the station source, Ethertype 0x88B5 and format byte 1 raises it too.
+* ``km_redundancy``: the registered descriptor adds a cycle: same-VL copies are taken one per 6
+  cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
   during reset are lost.
 * ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is
