@@ -100,9 +100,10 @@ Weaknesses
   queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
   exactly its 8-cycle bound under full load (tb_stats_load), with no margin. The diagnostic
-  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT follows
-  the first copy a MAC reports; the MACs recognize the frame by its header, so a host frame with
-  the station source, Ethertype 0x88B5 and format byte 1 raises it too.
+  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT waits for a
+  copy on every channel of the mask, so a copy dropped in the buffer (``q_drop``, ``hol_drop``)
+  loses that frame's pulse; the MACs recognize the frame by its header, so a host frame with the
+  station source, Ethertype 0x88B5 and format byte 1 counts as a copy too.
 * ``km_redundancy``: the registered descriptor adds a cycle: same-VL copies are taken one per 6
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued

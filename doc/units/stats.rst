@@ -91,8 +91,9 @@ bytes     field
 
 The payload is 60 bytes bench and 76 flight (at least 46); no FCS (the MAC adds it; an RC frame
 gets its SN from the writer). ``sta_host_diag_sent_o`` (DIAG_SENT) pulses once per frame, when the
-first transmit MAC reports a copy of it sent (done, not aborted); a frame whose copies are all
-dropped raises nothing. The MACs recognize the frame by its header (source, Ethertype, format
+transmit MACs have reported it sent (done, not aborted) on every channel it goes to: the BE mask,
+or the RC VL's transmit mask, as they stood when the frame was built. A frame with a copy
+dropped (or the next frame started first) raises nothing. The MACs recognize the frame by its header (source, Ethertype, format
 byte), so a host frame built the same way would count too.
 
 Assertions

@@ -145,7 +145,7 @@ module km_stats
       .sync_status_i(sync_all_status_i),
       .tbus_i       (host_all_tbus_i),
       .port_ctr_i   (diag_ctr),
-      .tx_sent_i    (|txm_sta_diag_sent_i),
+      .tx_sent_i    (txm_sta_diag_sent_i),
       .diag_vld_o   (sta_buf_diag_vld_o),
       .diag_rdy_i   (buf_sta_diag_rdy_i),
       .diag_o       (sta_buf_diag_o),

@@ -15,7 +15,7 @@ module km_stats_diag
     input km_tbus_req_t tbus_i,  // snooped for the VL ID
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_CH-1:0][DIAG_PORT_CTR-1:0][31:0] port_ctr_i,
-    input logic tx_sent_i,  // a transmit MAC sent a diagnostic frame's copy
+    input logic [NUM_CH-1:0] tx_sent_i,  // per channel: the MAC sent a diagnostic frame's copy
     output logic diag_vld_o,
     input logic diag_rdy_i,
     output km_avst_tx_t diag_o,
@@ -43,6 +43,7 @@ module km_stats_diag
   frame_t                           frame_nxt;
   frame_t                           frame_q;
   logic        [NUM_BANK-1:0][15:0] vl_id_q;
+  km_chmask_t  [NUM_BANK-1:0]       vl_mask_q;  // the diagnostic VL's transmit channels
   logic                             snoop;
   logic                             shadow;
   logic        [        15:0]       ic_left_q;
@@ -76,8 +77,13 @@ module km_stats_diag
       tbus_i.addr[15:VLW_ADDR_LOG2] == (16 - VLW_ADDR_LOG2)'(regs_i.diag_vl);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) vl_id_q <= '0;
-    else if (snoop) vl_id_q[shadow] <= tbus_i.wdata[31:16];
+    if (!rst_n) begin
+      vl_id_q   <= '0;
+      vl_mask_q <= '0;
+    end else if (snoop) begin
+      vl_id_q[shadow]   <= tbus_i.wdata[31:16];
+      vl_mask_q[shadow] <= tbus_i.wdata[VLF_MASK_LO+:NUM_CH];
+    end
   end
 
   // ---------------------------------------------------------------- period
@@ -152,13 +158,31 @@ module km_stats_diag
     end
   end
 
-  // sent: the first copy the transmit MACs report for a frame handed over, once per frame
+  // sent: once the frame handed over has been reported sent on every channel it goes to
+  logic [NUM_CH-1:0] need_q;
+  logic [NUM_CH-1:0] got_q;
+  logic [NUM_CH-1:0] got_now;
+  logic [NUM_CH-1:0] need_now;
+
+  assign need_now = NUM_CH'(regs_i.diag_rc ? vl_mask_q[regs_i.bank_sel] : regs_i.diag_mask);
+  assign got_now  = got_q | tx_sent_i;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pend_q <= 1'b0;
-    else if (trigger || (pend_q && tx_sent_i)) pend_q <= trigger;
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+      need_q <= '0;
+      got_q  <= '0;
+    end else if (trigger) begin
+      pend_q <= need_now != '0;
+      need_q <= need_now;
+      got_q  <= '0;
+    end else if (pend_q) begin
+      pend_q <= (got_now & need_q) != need_q;
+      got_q  <= got_now;
+    end
   end
 
-  assign sent_nxt = pend_q && tx_sent_i && !trigger;
+  assign sent_nxt = pend_q && !trigger && ((got_now & need_q) == need_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) sent_q <= 1'b0;
