@@ -37,7 +37,10 @@ Not covered by a project test
 * Copies of a TT frame added at a commit into a full ring or onto a disabled channel, a commit
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
-* Diagnostic frame and interrupts: no top-level test.
+* The STATS_OVF interrupt: no test overflows a statistics event FIFO.
+* tb_diag_irq checks that DIAG_SENT comes after the diagnostic frame has started on the pins of
+  a channel of its mask, not after it has ended there: the MAC reports a frame done when its
+  last word enters the PHY interface, before the PHY FIFO has drained.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.

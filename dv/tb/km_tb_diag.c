@@ -1,6 +1,6 @@
 /* Top-level testbench: the diagnostic frame (opt diag <mask> <period in integration cycles>) and
  * the interrupt line (opt irq <IRQ_ENABLE>): every IRQ_STATUS read after a rise of irq_o, W1C
- * clears, masked sources only in the status, DIAG_SENT only for frames that left. */
+ * clears, masked sources only in the status, DIAG_SENT only for frames that left a MAC. */
 #include <stdlib.h>
 #include <string.h>
 
@@ -141,11 +141,13 @@ int tb_diag_tx(int ch, const kmm_frame_t *f, double sof) {
 }
 
 /* ---------------------------------------------------------------- interrupts */
+/* frames that have started on the pins of some channel of the mask (DIAG_SENT follows the
+ * first copy a MAC reports done, and a MAC is done only after the frame's start has left) */
 static uint64_t diag_left(void) {
-  uint64_t n = UINT64_MAX;
+  uint64_t n = 0;
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
-    if (dg.mask >> ch & 1 && dg.started[ch] < n) n = dg.started[ch];
-  return n == UINT64_MAX ? 0 : n;
+    if (dg.mask >> ch & 1 && dg.started[ch] > n) n = dg.started[ch];
+  return n;
 }
 
 /* irq_o as sampled on clk_wb */
@@ -179,11 +181,9 @@ void tb_diag_read_done(const tb_wb_tag_t *t, uint32_t data) {
   }
   iq.seen |= mine;
   if (mine & KM_IRQ_DIAG_SENT) {
-    // raised when the frame was done on every channel of its mask, so it has started on each
     iq.diag_sent++;
     if (iq.diag_sent > diag_left())
-      tb_error("DIAG_SENT %llu raised with %llu diagnostic frames started on every channel of "
-               "the mask",
+      tb_error("DIAG_SENT %llu raised with %llu diagnostic frames started on any channel",
                (unsigned long long)iq.diag_sent, (unsigned long long)diag_left());
   }
   tb_wb_write(KM_IRQ_STATUS, mine);  // W1C, then look again: a source may have fired meanwhile

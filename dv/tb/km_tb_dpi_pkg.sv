@@ -105,7 +105,7 @@ package km_tb_dpi_pkg;
     input real sfd_dut
   );
   import "DPI-C" function void km_tb_phy_rx_end(input int ch);
-  import "DPI-C" function void km_tb_irq(
+  import "DPI-C" context function void km_tb_irq(
     input int  level,
     input real dut_ns
   );

@@ -8,7 +8,7 @@ module tb_redundancy;
   localparam longint unsigned EXPIRE_NS = 64'd1 << (TCMP_W - 2);  // 2^38 ns, about 275 s
   localparam longint unsigned IDLE_STEP_NS = 64'd200_000_000_000;  // below 2^38 ns
   localparam int SWEEP_PASS = 16 * NUM_VL;  // cycles: one VL read every 16 cycles
-  localparam int PIPE = 4;  // a VL waits while a descriptor of it is in r1..r4
+  localparam int PIPE = 5;  // a VL waits while a descriptor of it is in rs..r4
   localparam int MIN_GAP = 9;  // cycles between descriptors of one ingress channel
   localparam int MAX_WAIT = 2000;  // cycles a presented descriptor may wait for ready
   localparam int NUM_RANDOM = 8000;
@@ -202,7 +202,7 @@ module tb_redundancy;
           expect_t x;
           bit      in_tr;
           in_tr = bank.transition;
-          // channel order: a lower channel waits only for its VL in r1..r4 (BE never waits)
+          // channel order: a lower channel waits only for its VL in rs..r4 (BE never waits)
           for (int lo = 0; lo < c; lo++) begin
             bit lo_blocked;
             lo_blocked = 1'b0;
