@@ -216,7 +216,8 @@ BE not for this station         dropped                                     port
 MFS exceeded (receive)          dropped                                     VL mfs_drop
 TT outside an open window       dropped                                     VL tt_drop
 RC over its GCRA contract       dropped                                     VL bag_violation
-SN outside PSN+1..PSN+1+MCFL    dropped; its SN becomes PSN (resync)        VL integrity_err
+SN outside PSN+1..PSN+1+MCFL    dropped; its SN becomes PSN (resync), as    VL integrity_err
+                                after any refusal of a known VL's frame
 redundant copy                  dropped                                     VL redundant
 PCF refused                     dropped                                     port pcf_drop
 host frame refused              dropped whole                               VL tx_drop (BE:

@@ -103,7 +103,7 @@ len + 4 > MFS                      KM_VC_MFS_DROP      [R11]
 TT: no open window took the frame  KM_VC_TT_DROP
 RC: t + JIT < B + BAG              KM_VC_BAG_VIOL      GCRA on base B, below [R6]
 SN integrity (flag set)            KM_VC_INTEGRITY     SN 0, or PSN+1 .. PSN+1+MCFL in 1..255;
-                                                       a drop here sets PSN = SN
+                                                       any refusal sets PSN = SN
 accepted                           KM_VC_RX_OK         + KM_VC_TT_RX for TT, one cycle later
 ================================== =================== ===========================================
 
@@ -129,11 +129,10 @@ buffer refused counts ``no_buffer``. A frame the beat FIFO cannot take at sop is
 and counts ``no_buffer``.
 
 Receive state: a frame the checks accept writes tag, PSN = SN and B, even one later refused by
-the buffer. A frame refused for its SN (``integrity_err``) writes PSN = SN and keeps B, so
-integrity resynchronizes: after a loss past MCFL one frame is dropped and the next in sequence
-is accepted. Frames refused for MFS, window or policing leave the state alone, so a babbler's
-frames cannot move PSN. Fresh state (reset, tag mismatch) accepts any SN and has no policing
-history.
+the buffer. A refused frame of a VL with state (not fresh, no MAC error, whatever check refused
+it) writes PSN = SN and keeps B, so integrity resynchronizes: after a loss past MCFL one frame
+is dropped as ``integrity_err`` and the next in sequence is accepted. Fresh state (reset, tag
+mismatch) accepts any SN and has no policing history; a refused fresh frame writes nothing.
 An ingress-refused PCF is counted ``pcf_drop`` from here (no drop goes uncounted). The sync
 engine counts its own verdict two cycles after the PCF leaves here; PCF-addressed frames are at
 least 8 beats apart, so the two sources of one channel never pulse in the same cycle.

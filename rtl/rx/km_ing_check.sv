@@ -176,7 +176,7 @@ module km_ing_check
   logic                    c4_vld_q;
   ing_verdict_t            c4_q;
   logic                    c4_upd_q;  // accepted: tag, PSN and base
-  logic                    c4_psn_upd_q;  // refused for its SN: PSN only, integrity resyncs
+  logic                    c4_psn_upd_q;  // refused with state: PSN only, integrity resyncs
   km_vl_idx_t              c4_vl_q;
   km_vl_id_t               c4_tag_q;
   logic         [SN_W-1:0] c4_sn_q;
@@ -190,7 +190,8 @@ module km_ing_check
     end else begin
       c4_vld_q <= c3_vld_q;
       c4_upd_q <= c3_vld_q && c3_q.ctx.is_vl && (reason == ING_OK);
-      c4_psn_upd_q <= c3_vld_q && c3_q.ctx.is_vl && !c3_fresh_q && (reason == ING_SN);
+      c4_psn_upd_q <= c3_vld_q && c3_q.ctx.is_vl && !c3_fresh_q
+          && (reason != ING_OK) && (reason != ING_MAC_ERR);
     end
   end
 

@@ -37,7 +37,7 @@ module km_ing_check_chk
   assert property (@(posedge clk) disable iff (chk_rst)
       c2_vld && c2_is_vl && !c2_history |-> (&bag_ok));
 
-  // a frame refused for its SN rewrites PSN only of a VL that has state, never beside a full write
+  // a refused frame rewrites PSN only of a VL that has state, never beside a full write
   a_psn_upd_state :
   assert property (@(posedge clk) disable iff (chk_rst) psn_upd |-> state_valid[upd_vl] && !upd);
   c_psn_resync :
