@@ -106,6 +106,9 @@ Weaknesses
   frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT follows
   the first copy a MAC reports; the MACs recognize the frame by its header, so a host frame with
   the station source, Ethertype 0x88B5 and format byte 1 raises it too.
+* Model: a TT frame that hits a window and then fails MFS or SN integrity leaves the window open
+  in the model, while the block has already closed it (``km_ingress`` above); no test sends a
+  second frame into such a window.
 * ``km_redundancy``: the registered descriptor adds a cycle: same-VL copies are taken one per 6
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
