@@ -39,7 +39,7 @@ Not covered by a project test
   unit bench.
 * The STATS_OVF interrupt: no test overflows a statistics event FIFO.
 * tb_diag_irq checks that DIAG_SENT comes after the diagnostic frame has started on the pins of
-  a channel of its mask, not after it has ended there: the MAC reports a frame done when its
+  every channel of its mask, not after it has ended there: the MAC reports a frame done when its
   last word enters the PHY interface, before the PHY FIFO has drained.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
@@ -103,9 +103,10 @@ Weaknesses
   queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
   exactly its 8-cycle bound under full load (tb_stats_load), with no margin. The diagnostic
-  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT follows
-  the first copy a MAC reports; the MACs recognize the frame by its header, so a host frame with
-  the station source, Ethertype 0x88B5 and format byte 1 raises it too.
+  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT waits for a
+  copy on every channel of the mask, so a copy dropped in the buffer (``q_drop``, ``hol_drop``)
+  loses that frame's pulse; the MACs recognize the frame by its header, so a host frame with the
+  station source, Ethertype 0x88B5 and format byte 1 counts as a copy too.
 * Model: a TT frame that hits a window and then fails MFS or SN integrity leaves the window open
   in the model, while the block has already closed it (``km_ingress`` above); no test sends a
   second frame into such a window.
