@@ -296,9 +296,13 @@ tb_irq_sync          bench 10G   SC role behind two SMs: SYNC_CHANGE and       â
                                  RX_AVAIL by interrupt, DIAG_SENT masked
 ===================  ==========  ============================================  =========
 
-Per-port counters under line-rate events on every channel are tb_stats_load and
-tb_stats_load_flight (every port counter checked exactly at the end) and tb_stats_clear (read
-and cleared under load). STATS_OVF is not driven by any test.
+The last column is what each test found on the design before the SN resync, retire-lag,
+MAC-error, counting, PAUSE, read-and-clear and DIAG_SENT changes; all pass after them.
+tb_irq_sync and the commit interrupts of tb_diag_irq passed on both. Per-port counters under
+line-rate events on every channel are tb_stats_load and tb_stats_load_flight (every port
+counter exact at the end) and tb_stats_clear (read and cleared under load); STATS_OVF is not
+driven by any test. Run time on a loaded 8-core machine: tb_rx_rate_tt 156 s, tb_irq_sync
+111 s, the others 11-59 s.
 
 TT frames across a VL move; the block as synchronization master
 ---------------------------------------------------------------
@@ -844,7 +848,7 @@ SN 1..255              1..127 ahead of the last delivered SN, or t > last delive
 A delivery stores SN and deadlines with the SKEW_MAX of that moment (the smaller bank's in
 TRANSITION). Every output is checked in order: keep, and the descriptor unchanged; REDUNDANT
 events per VL against the drops. Arbitration: a channel may be taken while a lower one waits
-only if the lower one's VL was taken in the last 4 cycles (r1..r4). Directed cases carry a
+only if the lower one's VL was taken in the last 5 cycles (rs..r4). Directed cases carry a
 verdict worked out by hand that the model must agree with.
 
 ``unit_redundancy`` (bench) and ``unit_redundancy_flight`` (flight) cover R2, T10, S1 and the

@@ -274,11 +274,12 @@ static void test_rx_tt_windows(void) {
   peer_frame(&f, 0x0101, 1);
   CHECK(rx(0, &f, 2600) == KMM_RX_TT_WINDOW, "window closed by the accepted frame [R6]");
   CHECK(rx(1, &f, 2600) == KMM_RX_DELIVER, "first copy of SN 1 on ch1 wins");
-  CHECK(rx(0, &f, 22500) == KMM_RX_REDUNDANT, "ch0 copy of SN 1 in the next cycle is redundant");
+  // the refused copy set ch0's PSN to 1, so a repeat of SN 1 fails integrity
+  CHECK(rx(0, &f, 22500) == KMM_RX_INTEGRITY, "ch0 repeat of the SN its refused frame set");
   peer_frame(&f, 0x0101, 2);
   CHECK(rx(1, &f, 23100) == KMM_RX_TT_WINDOW, "after close");
-  CHECK(es.vc[1][KMM_VC_TT_DROP] == 3 && es.vc[1][KMM_VC_TT_RX] == 3 &&
-            es.vc[1][KMM_VC_REDUNDANT] == 1 && es.vc[1][KMM_VC_RX_OK] == 3,
+  CHECK(es.vc[1][KMM_VC_TT_DROP] == 3 && es.vc[1][KMM_VC_TT_RX] == 2 &&
+            es.vc[1][KMM_VC_INTEGRITY] == 1 && es.vc[1][KMM_VC_RX_OK] == 2,
         "TT counters");
   kmm_es_free(&es);
 }
@@ -295,7 +296,7 @@ static void test_rx_babbler(void) {
     int v = rx(0, &f, 10000 + t[i]);
     CHECK(v == want[i], "babbler frame %d at +%llu: %s, want %s", i, (unsigned long long)t[i],
           kmm_rx_name[v], kmm_rx_name[want[i]]);
-    if (v == KMM_RX_DELIVER) sn = kmm_sn_next(sn);
+    sn = kmm_sn_next(sn);  // the sender numbers every frame; a refused one resynchronizes PSN
   }
   CHECK(es.vc[2][KMM_VC_BAG_VIOL] == 1, "one BAG violation");
   kmm_es_free(&es);
@@ -363,11 +364,13 @@ static void test_rx_sn_wrap(void) {
   CHECK(delivered == 5 && redundant == 4 && integ == 0,
         "wrap with a loss on one channel: 5 delivered, 4 redundant (%d %d %d)", delivered,
         redundant, integ);
-  // a jump beyond MCFL (2) on ch1: 2 -> 6 skips 3 frames
-  peer_frame(&f, 0x0202, 6);
-  CHECK(rx(1, &f, t) == KMM_RX_INTEGRITY, "SN jump past MCFL fails integrity");
   peer_frame(&f, 0x0202, 5);
-  CHECK(rx(1, &f, t + 10) == KMM_RX_DELIVER, "2 -> 5 is within PSN+1..PSN+1+MCFL");
+  CHECK(rx(1, &f, t) == KMM_RX_DELIVER, "2 -> 5 is within PSN+1..PSN+1+MCFL");
+  // a jump beyond MCFL (2) on ch1: 5 -> 9 skips 3 frames; the refused 9 becomes PSN
+  peer_frame(&f, 0x0202, 9);
+  CHECK(rx(1, &f, t + 5) == KMM_RX_INTEGRITY, "SN jump past MCFL fails integrity");
+  peer_frame(&f, 0x0202, 10);
+  CHECK(rx(1, &f, t + 10) == KMM_RX_DELIVER, "the SN after the refused one: resynchronized");
   peer_frame(&f, 0x0202, 0);
   CHECK(rx(0, &f, t + 20) == KMM_RX_DELIVER, "SN 0: sender restart is new");
   CHECK(rx(1, &f, t + 30) == KMM_RX_REDUNDANT, "second 0 within SKEW_MAX is redundant");
