@@ -46,7 +46,7 @@ and counters.
   move to the new bank's channels or class.
 - Host interface: Wishbone B4 pipelined slave, Avalon-ST per class and direction, shadow-bank
   loading, commit with image CRC and checks, named target cycle and TRANSITION, interrupts.
-- Statistics: per-port counters in flops, per-VL counters in RAM, diagnostic frame.
+- Statistics: per-port and per-VL counters in RAM with atomic read-and-clear, diagnostic frame.
 
 What is not built or not yet met is in `doc/known_issues.rst`.
 
