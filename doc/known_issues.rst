@@ -37,7 +37,10 @@ Not covered by a project test
 * Copies of a TT frame added at a commit into a full ring or onto a disabled channel, a commit
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
-* Diagnostic frame and interrupts: no top-level test.
+* The STATS_OVF interrupt: no test overflows a statistics event FIFO.
+* tb_diag_irq checks that DIAG_SENT comes after the diagnostic frame has started on the pins of
+  every channel of its mask, not after it has ended there: the MAC reports a frame done when its
+  last word enters the PHY interface, before the PHY FIFO has drained.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
@@ -68,9 +71,10 @@ Weaknesses
   reports done.
 * ``km_rx_mac``: a receive gap under 5 bytes can cut the earlier frame, which then ends flagged
   ``phy_err``.
-* ``km_phy_if``: GMII/MII frames dropped for a missing SFD, frames discarded on a
-  non-selected adapter, and transmit frames discarded on a dead PHY clock are not counted (no
-  counter field in ``km_port_evt_t``).
+* ``km_phy_if``: ``phy_dead`` counts a frame cut or dropped at the transmit gate; the tail of a
+  frame already in the adapter FIFO, behind a closed frame, when the clock stops is lost
+  uncounted. ``sfd_drop`` counts only while the adapter is open (the toggle crosses two core
+  cycles after the drop).
 * ``km_phy_if``: during TRANSITION a start word of the second receive adapter waits only while
   its FIFO fill stays under 4 words (10-20 cycles) behind the other adapter's frame, then that
   frame is dropped; on simultaneous starts the lower adapter wins; the XGMII receive FIFO
@@ -98,7 +102,16 @@ Weaknesses
   may count a moved copy as ``tt_flush``; an RC VL that becomes TT is outside the rule (its
   queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
-  exactly its 8-cycle bound under full load (tb_stats_load), with no margin.
+  exactly its 8-cycle bound under full load (tb_stats_load), with no margin. The diagnostic
+  frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT waits for a
+  copy on every channel of the mask, so a copy dropped in the buffer (``q_drop``, ``hol_drop``)
+  loses that frame's pulse; the MACs recognize the frame by its header, so a host frame with the
+  station source, Ethertype 0x88B5 and format byte 1 counts as a copy too.
+* Model: a TT frame that hits a window and then fails MFS or SN integrity leaves the window open
+  in the model, while the block has already closed it (``km_ingress`` above); no test sends a
+  second frame into such a window.
+* ``km_redundancy``: the registered descriptor adds a cycle: same-VL copies are taken one per 6
+  cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
   during reset are lost.
 * ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is

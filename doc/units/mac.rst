@@ -18,7 +18,8 @@ Transmit
 =================  ==========================================================================
 sub-module         role
 =================  ==========================================================================
-km_tx_mac          skid buffer, framer, CRC stage, frame records, done and events
+km_tx_mac          skid buffer, framer, CRC stage, diagnostic-frame recognition
+km_tx_mac_done     frame records (framing end to /T/), start time, done and events
 km_tx_mac_pack     writes chunks of up to 8 bytes at any lane of a 16-lane window, emits full
                    words into the output register
 km_tx_mac_pause    PAUSE timer
@@ -49,7 +50,8 @@ held frame (meta.hold)     lane 0, and the word carries ``hold``
 rate differs from last     lane 0 (a word never mixes two rates)
 10 Gbit/s                  next lane 0 or 4; DIC: the IDLE chunk deletes up to 3 idles while
                            the deficit stays within 0..3, otherwise PRE inserts them and the
-                           deficit drops by as many; a held frame or a rate change clears it
+                           deficit drops by as many, held frames included (their lane-0 /S/
+                           repays it); a rate change clears it
 1 Gbit/s, 100 Mbit/s       where the IFG ends, any lane
 =========================  ================================================================
 
@@ -70,6 +72,8 @@ txm_all_done_*          one per frame, in send order, the cycle after its /T/ wo
 txm_sta_evt_o           tx with tx_octets (destination through FCS, pad included) per sent
                         frame; abort per aborted frame; same cycle as done
 txm_sch_paused_o        PAUSE timer running, from the cycle after the load
+txm_sta_diag_sent_o     with done, for a frame sent (not aborted) whose source is the station
+                        address, Ethertype 0x88B5 and first payload byte 1: the diagnostic frame
 ======================  =====================================================================
 
 Abort: a pulse targets the newest frame that is not held and whose framing has not ended (its
@@ -123,8 +127,8 @@ rxm_ing_*               beats, destination first, FCS stripped; sfd_ns and rate 
                         fcs_err, runt, oversize, phy_err with eop; never backpressured
 rxm_txm_pause_*         one pulse per good PAUSE frame, with its quanta
 rxm_sta_evt_o           per frame, with its eop beat: rx and rx_octets (destination through
-                        FCS) for a delivered frame; fcs_err, runt, oversize, phy_err for any
-                        frame with that flag; pause_rx for a good PAUSE
+                        FCS) for every frame; one of phy_err, runt, oversize, fcs_err (below);
+                        pause_rx for a good PAUSE
 ======================  =====================================================================
 
 Error handling:
@@ -138,12 +142,17 @@ preamble or SFD wrong         not delivered, skipped to /T/                     
                               (a bad preamble right after it is only flagged)
 idle etc. instead of /T/      frame ends at it (a frame cut short), flagged        phy_err
 FCS wrong                     delivered, flagged                                   fcs_err
-< 64 bytes with FCS           delivered, flagged (4 bytes or less: not delivered)  runt
+< 64 bytes                    delivered, flagged (4 bytes or less: not delivered)  runt
 > MAX_FRAME (1518)            cut at MAX_STORED (1514) bytes, eop with the flag,   oversize
                               rest dropped up to /T/; FCS not checked
 PAUSE                         consumed, never delivered; loads the timer if FCS    pause_rx
-                              good, 64 bytes, no other flag
+                              good and no other flag (64 to 1,518 bytes)
 ============================  ===================================================  ==========
+
+Every frame counts ``rx`` and its octets, and at most one error, the first of ``phy_err``,
+``runt``, ``oversize``, ``fcs_err``; a runt's FCS is not checked. PAUSE: destination
+01-80-C2-00-00-01 or the station address, Ethertype 0x8808, opcode 1; any length from 64 to
+1,518 bytes (bytes after the quanta are padding and ignored).
 
 SFD stamp: one stamp per /S/ (the PHY interface toggles once per /S/), popped at the frame's
 first word after /S/ (at /S/ for a bad preamble), so the pulse has several cycles of margin.

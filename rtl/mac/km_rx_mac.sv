@@ -25,8 +25,7 @@ module km_rx_mac
 
   import km_mac_pkg::*;
 
-  // CH: one instance per channel; host_all_regs_i: no register applies to the receive MAC;
-  // time_all_time_i: ns only
+  // CH: one instance per channel; host_all_regs_i: station address only; time_all_time_i: ns only
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDPARAM */
   localparam int UNUSED_CH = CH;
@@ -82,13 +81,14 @@ module km_rx_mac
   km_rxaw_t aw;
 
   km_rx_mac_align u_align (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .vld_i   (phy_rxm_vld_i),
-      .xgmii_i (phy_rxm_xgmii_i),
-      .rate_i  (phy_rxm_rate_i),
-      .aw_vld_o(aw_vld),
-      .aw_o    (aw)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .vld_i    (phy_rxm_vld_i),
+      .xgmii_i  (phy_rxm_xgmii_i),
+      .rate_i   (phy_rxm_rate_i),
+      .station_i(host_all_regs_i.station_mac),
+      .aw_vld_o (aw_vld),
+      .aw_o     (aw)
   );
 
   // ---------------------------------------------------------------- frame checker
@@ -446,13 +446,14 @@ module km_rx_mac
       evt_q <= '0;
       pause_vld_q <= flush_q && pause_good;
       if (flush_q) begin
-        // every frame from the line counts, whatever its verdict, PAUSE included
-        evt_q.rx <= fin_q.deliver;
-        evt_q.rx_octets <= fin_q.deliver ? fin_q.octets : '0;
-        evt_q.fcs_err <= fcs_bad;
-        evt_q.runt <= fin_q.runt;
-        evt_q.oversize <= fin_q.oversize;
+        // every frame from the line counts, whatever its verdict, PAUSE included; an errored
+        // frame counts one error, the first of phy_err, runt, oversize, fcs_err
+        evt_q.rx <= 1'b1;
+        evt_q.rx_octets <= fin_q.octets;
         evt_q.phy_err <= fin_q.phy_err;
+        evt_q.runt <= fin_q.runt && !fin_q.phy_err;
+        evt_q.oversize <= fin_q.oversize && !fin_q.runt && !fin_q.phy_err;
+        evt_q.fcs_err <= fcs_bad && !fin_q.oversize && !fin_q.runt && !fin_q.phy_err;
         evt_q.pause_rx <= pause_good;
         pause_out_q.quanta <= fin_q.quanta;
       end
