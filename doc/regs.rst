@@ -180,20 +180,22 @@ bits     name        meaning
                      5 acceptance count > NUM_ACC, 6 acceptance open below the previous,
                      7 open ≥ close, 8 more than 8 windows occupied, 9 table-bus timeout,
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
-                     armed, 12 no cycle origin
+                     armed, 12 no cycle origin, 13 IC_DUR or CC_LOG2 changed between COMMIT
+                     and the swap, 14 sync lost while armed (``sync_ok`` or ``cc_valid`` fell)
 17:16    ERR_CH      channel of a table error (codes 2-9)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================
 
-DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9 raise COMMIT_ERR,
-10-12 COMMIT_LATE; either unlocks.
+DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9 and 13 raise
+COMMIT_ERR, 10-12 and 14 COMMIT_LATE; either unlocks.
 
 Sequence: load the shadow bank (windows 1-3, RATE); write COMMIT_CRC with zlib's CRC-32 of the
 commit image, COMMIT_CYCLE with the target communication cycle and COMMIT with START = 1. The
 controller reads the image back over the table bus (about 7 core cycles per word), checks it,
 and arms if the target starts at least COMMIT_LEAD ns after that; at the target cycle start all
-units switch banks and rates together. After TRANSITION ns the retired bank, now the shadow,
-unlocks and COMMIT_DONE is raised. While armed, writing COMMIT_CYCLE moves the target if the
+units switch banks and rates together. After TRANSITION ns, once the buffer has no settle of
+the retired bank's frames pending, the retired bank, now the shadow, unlocks and COMMIT_DONE is
+raised; arming also waits for that settle (both within about 128 + 12 NUM_VL core cycles). While armed, writing COMMIT_CYCLE moves the target if the
 lead still holds, else it ends the commit with a late error. BANK still sets the active bank
 directly while CTRL.EN = 0. COMMIT reads 0. The image order is in the host unit section and the
 specification's Tables section.

@@ -180,8 +180,10 @@ dispatch count and its ``2 × count`` entry words, then its acceptance count and
 ``4 × count`` entry words (word 3 of each entry is zero); then for each VL in ascending index its
 words 0 to 4; then the port rate of each channel. COMMIT locks the shadow bank, walks and checks
 this image, arms if the target communication cycle starts at least COMMIT_LEAD ahead, swaps
-every table at that cycle's start, holds TRANSITION, then releases the retired bank
-(``units/host.rst``). BANK selects the active bank directly only while the block is disabled.
+every table at that cycle's start, holds TRANSITION, then releases the retired bank once no
+old-bank operation is pending (``units/host.rst``). A change of IC_DUR or CC_LOG2 between
+COMMIT and the swap fails the commit (code 13); a loss of sync (``sync_ok`` or ``cc_valid``
+falling) while armed ends it (code 14). BANK selects the active bank directly only while the block is disabled.
 
 A TT host frame is bound at admission: class, channel mask and priority, refcount from the mask
 [T5]. A TT frame not started by a commit's boundary is sent under the new bank: at the VL's
@@ -216,6 +218,8 @@ redundant copy                  dropped                                     VL r
 PCF refused                     dropped                                     port pcf_drop
 host frame refused              dropped whole                               VL tx_drop (BE:
                                                                             port q_drop)
+TT/RC host frame, VL field      dropped whole                               port tx_vl_drop
+>= NUM_VL                                                                   of channel 0
 replica over limit, ring full   dropped for that channel                    port q_drop
 head-of-line timeout            dropped for that channel                    port hol_drop
 empty dispatch slot             nothing sent                                port tt_empty

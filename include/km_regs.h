@@ -164,6 +164,8 @@
 #define KM_COMMIT_LATE         10u
 #define KM_COMMIT_RECHECK      11u
 #define KM_COMMIT_NO_CYCLE     12u
+#define KM_COMMIT_CC_LEN       13u
+#define KM_COMMIT_SYNC_LOST    14u
 
 /* Interrupts */
 #define KM_IRQ_STATUS          0x500u      /* W1C */

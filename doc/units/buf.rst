@@ -147,8 +147,10 @@ The channel field is sampled at sop. tt and rc look up both banks of the VL word
 valid, tx_en, class of the writer, max(len, 59) + 5 <= MFS, destination = {ct_marker, vl_id},
 VL mask & ch_en non-zero; all classes refuse Ethertype 0x891D and {ct_marker, pcf_vl_id}; be
 needs sideband mask & ch_en non-zero. The active bank binds when it passes; while armed the
-shadow binds when only it passes [R1]. The decision is made after eop, so the whole frame is
-written first; the eop beat of a TT/RC frame is held back and the tail beats carry padding to
+shadow binds when only it passes [R1]. The decision is made after eop, from a lookup issued at
+eop (a frame stalled across a table write or a swap is judged on the tables of its decision),
+so the whole frame is written first; a tt or rc frame whose channel field is NUM_VL or more is
+dropped with ``tx_vl_drop`` on channel 0's port counters and no VL event; the eop beat of a TT/RC frame is held back and the tail beats carry padding to
 59 bytes and the SN (0 after reset, then 1..255, wrapping to 1). Refcount = popcount(bound
 mask). The diagnostic frame is taken by the BE writer, or the RC writer when ``diag_rc``, only
 at a frame boundary, alternating with host frames.
@@ -220,6 +222,26 @@ started               ―                                     copies on channels
                                                             release, ``tt_flush``
 N sends nothing       ―                                     every copy: release, ``tt_flush``
 ====================  ====================================  ====================================
+
+Failed or moved commits: undo, not append-after-swap. N's first dispatches are staged up to
+LEAD before the boundary, so a VL that moves channel must have its copy in the new channel's
+ring before the swap; appending only after it would miss every dispatch within LEAD of the
+boundary. So a settle before the swap stays, and its effects are undone when the epoch they
+belong to ends without its swap: armed falling without a swap (a late or lost-sync end) or the
+target cycle changing while armed.
+
+- An entry carries *copy* (appended by a settle) besides *moved*, both tagged with a 2-bit
+  epoch; the epoch steps at each arming, each target change and each armed fall without a swap.
+  Marks of another epoch are *stale*: a stale moved mark is ignored, a stale copy is removed
+  (release without count) by any settle that meets it.
+- An undo steps the epoch and starts the undo pass (every VL, no hold, like the post-swap pass);
+  until the pass has settled a VL, its pops are triggered (held for its settle), so a stale copy
+  never leaves. A swap during the undo pass restarts it as the post-swap pass.
+- Every settle of the post-swap pass clears the marks it keeps, so after a pass no mark is left
+  and the next epoch starts clean.
+- Commit rule: ``settle_busy`` (either pass running) holds arming, a target move and the release
+  of the retired bank, so at most one epoch step (a failure) lands inside a pass and two bits
+  never alias.
 
 Settle engine, one settle in flight; a triggered settle goes before the pass's next VL:
 

@@ -43,6 +43,11 @@ responses are drained without ACK, so a new cycle never receives an old answer.
 Bank and rates
 --------------
 
+``settle_busy`` (from km_buf_mgr) is high while the buffer settles TT frames across a commit: its
+pass after a swap, or its undo pass after a commit that failed or moved its target while armed.
+Its settle marks carry a commit epoch, so a new epoch (arming or a target move) waits for it, and
+the retired bank is not released before it ends.
+
 ``km_host_commit`` keeps the active bank and drives ``host_all_bank``; ``swap`` pulses in the first
 cycle of the new active bank. BANK writes (only while CTRL.EN = 0 and unlocked) set it directly.
 The port-rate table is two banks of flops in ``km_host_regs``: RATE writes the shadow bank,
@@ -77,15 +82,21 @@ checks                  dispatch count ≤ NUM_SCHED, offsets strictly rising an
                         falling, open < close, at most NUM_WIN windows occupying registers at any
                         open time, also across the cycle boundary; the first failure stops the
                         walk
-arm                     the target must be at or after the first cycle that starts at or after
-                        ``now + COMMIT_LEAD``; no cycle origin or too close is a late error
+arm                     waits for ``settle_busy`` low; the target must be at or after the first
+                        cycle that starts at or after ``now + COMMIT_LEAD``; no cycle origin or
+                        too close is a late error
 armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write or a jump of
                         ``cc_num`` (not +1, or cc_valid rising) re-checks the lead against the
-                        current COMMIT_CYCLE; failing it is a late error
+                        current COMMIT_CYCLE (a move waits for ``settle_busy`` low); failing it
+                        is a late error
 swap                    on ``cc_pulse`` with ``cc_num == target_cc``: ``swap`` for one cycle (the
                         next), active and the port rates flip, ``armed = 0``
+cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the swap:
+                        code 13 (the checks and the target used the old length)
+sync lost               ``sync_ok`` or ``cc_valid`` falling while armed: code 14, no swap
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
-done                    the retired bank (now the shadow) unlocks; DONE and COMMIT_DONE
+done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
+                        (now the shadow) unlocks; DONE and COMMIT_DONE
 ======================  ===========================================================================
 
 Image order (each word CRC'd as four bytes, least significant first):
@@ -123,12 +134,10 @@ Built: everything above. Not built or not covered:
 
 * Old-bank windows that run past the switch are not checked against the new bank's first
   windows; a window longer than a whole cycle is checked against the next cycle only.
-* Changing IC_DUR or CC_LOG2 while armed is not detected; the reach tracker restarts only on a
-  cycle-number jump. A cycle length of 0 leaves a commit waiting in the arm step (locked).
+* A cycle length of 0 leaves a commit waiting in the arm step (locked).
 * No abort: a commit is ended by a late error, e.g. by writing a near COMMIT_CYCLE while armed.
-* Lost sync while armed keeps the commit armed; cc_valid rising again counts as a jump.
-* The retired bank is released at TRANSITION without asking the units whether an old-bank
-  operation is still pending (none is, in this design, after TRANSITION).
+* ``settle_busy`` is the buffer's only: the scheduler's last old-bank dispatch and the ingress
+  windows of the old bank end within TRANSITION and report nothing.
 
 No unit test in the suite covers the commit yet. A private smoke run (both configurations, with
 assertions) passed: two good commits with the swap on the named cycle, rates switched and
