@@ -57,8 +57,17 @@ module km_host_wb
   logic         [FILL_W-1:0] rsp_rfill;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wb_stall_o      = !req_wready;
-  assign accept          = wb_cyc_i && wb_stb_i && req_wready;
+  // STALL is high while the Wishbone reset is held (and the cycle after), so no request is
+  // taken by a FIFO in reset
+  logic                      out_of_reset_q;
+
+  always_ff @(posedge clk_wb or negedge rst_wb_n) begin
+    if (!rst_wb_n) out_of_reset_q <= 1'b0;
+    else out_of_reset_q <= 1'b1;
+  end
+
+  assign wb_stall_o      = !req_wready || !out_of_reset_q;
+  assign accept          = wb_cyc_i && wb_stb_i && req_wready && out_of_reset_q;
   assign req_wdata.we    = wb_we_i;
   assign req_wdata.adr   = wb_adr_i;
   assign req_wdata.wdata = wb_dat_i;

@@ -39,6 +39,10 @@ module km_host_wb_chk
     else open_q <= open_q + CNT_W'(accept) - CNT_W'(answer);
   end
 
+  // no request is taken while the Wishbone side is in reset
+  a_stall_in_reset :
+  assert property (@(posedge clk_wb) !rst_wb_n |-> wb_stall_o);
+
   a_ack_xor_err :
   assert property (@(posedge clk_wb) disable iff (!rst_wb_n) !(wb_ack_o && wb_err_o));
 
