@@ -63,7 +63,8 @@ module km_buf_txw
     output logic                          vlevt_vld_o,
     input  logic                          vlevt_rdy_i,
     output km_vl_evt_t                    vlevt_o,
-    output km_chmask_t                    qdrop_o
+    output km_chmask_t                    qdrop_o,
+    output logic                          vl_range_drop_o   // tt/rc: VL field >= NUM_VL
 );
   localparam bit IS_VL = (CLS != KM_CLS_BE);
   localparam int POS_W = LEN_W + 1;
@@ -216,11 +217,13 @@ module km_buf_txw
   km_vl_entry_t [ 1:0]            ent;
   logic                           common_ok;
   logic                           pass;
+  logic                           vl_range_bad;  // no VL to count the drop on
   logic                           bind_bank;
   km_chmask_t                     be_mask;
   logic         [47:0]            pcf_dest;
 
   assign vl = km_vl_idx_t'(chan_q);
+  assign vl_range_bad = IS_VL && ((chan_q >> VL_W) != '0);
   assign lk_req_o = IS_VL && lk_pend_q;
   assign lk_vl_o = vl;
   assign len_pad = (len_q < LEN_W'(VL_PAD_BYTES)) ? LEN_W'(VL_PAD_BYTES) : len_q;
@@ -244,7 +247,7 @@ module km_buf_txw
         (len_store <= LEN_W'(MAX_STORED));
     bind_bank = vl_ok[host_all_bank_i.active] ? host_all_bank_i.active : !host_all_bank_i.active;
     if (IS_VL) begin
-      pass = common_ok && ((chan_q >> VL_W) == '0) &&
+      pass = common_ok && !vl_range_bad &&
           (vl_ok[host_all_bank_i.active] ||
            (host_all_bank_i.armed && vl_ok[!host_all_bank_i.active]));
     end else begin
@@ -261,9 +264,13 @@ module km_buf_txw
       mask_q <= '0;
       prio_q <= '0;
     end else begin
+      // looked up at eop, so a frame stalled across a table write or a swap is judged on the
+      // tables of its decision
       if (start) begin
-        lk_pend_q <= IS_VL;
+        lk_pend_q <= 1'b0;
         lk_done_q <= !IS_VL;
+      end else if ((state_q == ST_DATA) && src_acc && src.beat.eop) begin
+        lk_pend_q <= IS_VL;
       end else if (lk_gnt_i) begin
         lk_pend_q <= 1'b0;
       end
@@ -372,23 +379,25 @@ module km_buf_txw
   logic evt_done_q;
   logic free_done_q;
 
-  assign adm_vld_o   = (state_q == ST_ENQ) && !adm_done_q;
-  assign free_vld_o  = (state_q == ST_DROP) && !free_done_q;
+  assign adm_vld_o = (state_q == ST_ENQ) && !adm_done_q;
+  assign free_vld_o = (state_q == ST_DROP) && !free_done_q;
   assign free_o.free = 1'b1;
   assign free_o.head = eng_head;
-  assign vlevt_vld_o = IS_VL && ((state_q == ST_ENQ) || (state_q == ST_DROP)) && !evt_done_q;
+  assign vlevt_vld_o = IS_VL && !vl_range_bad && ((state_q == ST_ENQ) || (state_q == ST_DROP)) &&
+      !evt_done_q;
   always_comb begin
     vlevt_o.vld = vlevt_vld_o;
     vlevt_o.ctr = (state_q == ST_ENQ) ? KM_VC_TX : KM_VC_TX_DROP;
     vlevt_o.vl  = vl;
   end
   assign qdrop_o = (!IS_VL && free_vld_o && free_rdy_i) ? chan_q[NUM_CH-1:0] : '0;
+  assign vl_range_drop_o = vl_range_bad && free_vld_o && free_rdy_i;
 
   logic adm_ok;
   logic evt_ok;
   logic free_ok;
   assign adm_ok  = adm_done_q || adm_rdy_i;
-  assign evt_ok  = !IS_VL || evt_done_q || vlevt_rdy_i;
+  assign evt_ok  = !IS_VL || vl_range_bad || evt_done_q || vlevt_rdy_i;
   assign free_ok = free_done_q || free_rdy_i;
 
   // ---------------------------------------------------------------- state machine
