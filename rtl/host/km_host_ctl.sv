@@ -29,7 +29,8 @@ module km_host_ctl
     output logic                cmt_tb_done_o,
     output logic                cmt_tb_timeout_o,
     output logic         [31:0] cmt_tb_rdata_o,
-    // table bus
+    // table bus, opened once the owners have cleared their tables after reset
+    input  logic                tbus_open_i,
     output km_tbus_req_t        host_all_tbus_o,
     input  km_tbus_rsp_t        all_host_tbus_i
 );
@@ -164,11 +165,12 @@ module km_host_ctl
   assign reg_fire_o   = adv_s1 && is_reg_s1;
 
   // ---------------------------------------------------------------- table bus
-  // Host and commit alternate when both wait, so neither starves the other.
+  // Host and commit alternate when both wait, so neither starves the other. Nothing is issued
+  // during the clear after reset, so no owner answers late into a later request.
   assign host_tb_want = vld_s1 && !local_s1;
   assign grant_cmt    = cmt_tb_vld_i && (!host_tb_want || !owner_cmt_q);
-  assign tb_start     = tb_idle && (host_tb_want || cmt_tb_vld_i);
-  assign cmt_tb_rdy_o = tb_idle && grant_cmt;
+  assign tb_start     = tb_idle && tbus_open_i && (host_tb_want || cmt_tb_vld_i);
+  assign cmt_tb_rdy_o = tb_idle && tbus_open_i && grant_cmt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) owner_cmt_q <= 1'b0;

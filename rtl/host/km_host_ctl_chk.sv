@@ -13,6 +13,7 @@ module km_host_ctl_chk
     input logic         cmt_tb_rdy_o,
     input logic         cmt_tb_done_o,
     input logic         host_tb_done,
+    input logic         tbus_open_i,
     /* verilator lint_off UNUSEDSIGNAL */  // vld, we and tbl are checked
     input km_tbus_req_t host_all_tbus_o
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,6 +34,9 @@ module km_host_ctl_chk
   a_cmt_rdy_only_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_tb_rdy_o |-> cmt_tb_vld_i);
 
+  a_no_request_before_open :
+  assert property (@(posedge clk) disable iff (!rst_n) host_all_tbus_o.vld |-> $past(tbus_open_i));
+
   a_one_answer_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmt_tb_done_o && host_tb_done));
 
@@ -47,5 +51,6 @@ bind km_host_ctl km_host_ctl_chk u_km_host_ctl_chk (
     .cmt_tb_rdy_o   (cmt_tb_rdy_o),
     .cmt_tb_done_o  (cmt_tb_done_o),
     .host_tb_done   (host_tb_done),
+    .tbus_open_i    (tbus_open_i),
     .host_all_tbus_o(host_all_tbus_o)
 );
