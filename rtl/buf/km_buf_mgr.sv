@@ -12,6 +12,8 @@ module km_buf_mgr
     /* verilator lint_on UNUSEDSIGNAL */
     input  km_tbus_req_t                      host_all_tbus_i,
     output km_tbus_rsp_t                      buf_host_tbus_o,
+    output logic                              buf_host_init_done_o,     // VL words cleared
+    output logic                              buf_host_settle_busy_o,   // commit settle pass runs
     // host TX sinks: 0 tt, 1 rc, 2 be
     input  logic            [       2:0]      host_buf_tx_vld_i,
     output logic            [       2:0]      buf_host_tx_rdy_o,
@@ -186,7 +188,7 @@ module km_buf_mgr
   km_vl_idx_t                           flush_vl;
   logic         [NUM_CH-1:0]            pop_hold;
   logic         [NUM_CH-1:0]            pop_old;
-  logic                                 epoch;
+  km_epoch_t                            epoch;
   logic         [NUM_CH-1:0]            stl_vld;
   logic         [NUM_CH-1:0]            stl_rdy;
   km_stl_req_t  [NUM_CH-1:0]            stl_req;
@@ -202,6 +204,8 @@ module km_buf_mgr
   logic                                 st_rd_req;
   km_vl_idx_t                           st_rd_vl;
   logic                                 st_rd_gnt;
+
+  assign buf_host_init_done_o = vltab_init_done;
 
   km_buf_vltab u_vltab (
       .clk(clk),
@@ -246,6 +250,7 @@ module km_buf_mgr
       .pop_hold_o(pop_hold),
       .pop_old_o(pop_old),
       .epoch_o(epoch),
+      .settle_busy_o(buf_host_settle_busy_o),
       .stl_vld_o(stl_vld),
       .stl_rdy_i(stl_rdy),
       .stl_o(stl_req),
@@ -293,6 +298,7 @@ module km_buf_mgr
   logic       [NUM_TXW-1:0] wr_evt_rdy;
   km_vl_evt_t [NUM_TXW-1:0] wr_evt;
   km_chmask_t [NUM_TXW-1:0] wr_qdrop;
+  logic       [NUM_TXW-1:0] wr_vl_drop;
   logic       [NUM_TXW-1:0] alt_en;
   /* verilator lint_off UNUSEDSIGNAL */  // the BE writer has no VL lookup or SN
   logic       [NUM_TXW-1:0] lk_req_w;
@@ -364,7 +370,8 @@ module km_buf_mgr
         .vlevt_vld_o(wr_evt_vld[w]),
         .vlevt_rdy_i(wr_evt_rdy[w]),
         .vlevt_o(wr_evt[w]),
-        .qdrop_o(wr_qdrop[w])
+        .qdrop_o(wr_qdrop[w]),
+        .vl_range_drop_o(wr_vl_drop[w])
     );
   end
   assign rsv_pool[NUM_TXW-1:0] = {
@@ -435,7 +442,7 @@ module km_buf_mgr
 
   // ---------------------------------------------------------------- per channel: queues, reader, RX writer
   logic [NUM_CH-1:0]      rxw_busy;
-  logic [NUM_CH-1:0][2:0] txq_qdrop;
+  logic [NUM_CH-1:0][3:0] txq_qdrop;
   logic [NUM_CH-1:0][1:0] txq_ttflush;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
@@ -620,6 +627,17 @@ module km_buf_mgr
     end
   end
 
+  // host frames with an out-of-range VL field: no VL to count on, so channel 0's port counters
+  logic [1:0] vl_drop_pend_q;
+  logic [2:0] vl_drop_nxt;
+  assign vl_drop_nxt = {1'b0, vl_drop_pend_q} + 3'(wr_vl_drop[W_TT]) + 3'(wr_vl_drop[W_RC]) -
+      3'(vl_drop_pend_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vl_drop_pend_q <= '0;
+    else vl_drop_pend_q <= vl_drop_nxt[2] ? '1 : vl_drop_nxt[1:0];
+  end
+
   // ---------------------------------------------------------------- port events: pending counts drain one per cycle
   for (genvar c = 0; c < NUM_CH; c++) begin : g_evt
     logic [QEVT_W-1:0] qdrop_pend_q;
@@ -647,6 +665,8 @@ module km_buf_mgr
       buf_sta_evt_o[c] = '0;
       buf_sta_evt_o[c].q_drop = (qdrop_pend_q != '0);
       buf_sta_evt_o[c].tt_flush = (flush_pend_q != '0);
+      buf_sta_evt_o[c].tx_vl_drop = (c == 0) && (vl_drop_pend_q != '0);
     end
   end
+
 endmodule

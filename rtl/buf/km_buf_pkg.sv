@@ -69,13 +69,18 @@ package km_buf_pkg;
     km_len_t    len;
   } km_txq_push_t;
 
+  // commit epoch of the settle marks: steps at arming, a target move and a failure while armed
+  localparam int EP_W = 2;
+  typedef logic [EP_W-1:0] km_epoch_t;
+
   // TT ring entry and row (one row per VL per channel)
   typedef struct packed {
     km_cell_t   head;
     km_len_t    len;
     km_chmask_t mask;   // bound mask: the frame is unstarted while it is in all these rings
     logic       moved;  // copied for the armed bank: an old-bank pop leaves it
-    logic       mv_ep;  // commit epoch of moved: a later commit ignores it
+    logic       copy;   // appended by a settle: removed if its epoch ends without the swap
+    km_epoch_t  ep;     // epoch of moved and copy: marks of another epoch are stale
   } km_ring_ent_t;
 
   typedef struct packed {
@@ -86,11 +91,12 @@ package km_buf_pkg;
 
   // settle action on one ring entry
   typedef enum logic [2:0] {
-    SA_KEEP    = 3'd0,  // keep as is
-    SA_KEEP_MV = 3'd1,  // keep, moved set
-    SA_REL     = 3'd2,  // remove and release
-    SA_REL_CNT = 3'd3,  // remove, release, count tt_flush
-    SA_DROP    = 3'd4   // remove, no release (reference moved to the RC copy)
+    SA_KEEP     = 3'd0,  // keep as is
+    SA_KEEP_MV  = 3'd1,  // keep, moved set
+    SA_REL      = 3'd2,  // remove and release
+    SA_REL_CNT  = 3'd3,  // remove, release, count tt_flush
+    SA_DROP     = 3'd4,  // remove, no release (reference moved to the RC copy)
+    SA_KEEP_CLR = 3'd5   // keep, moved and copy cleared
   } km_stl_act_e;
 
   localparam int DELTA_W = REF_W + 1;  // signed refcount change
@@ -103,6 +109,7 @@ package km_buf_pkg;
     logic [1:0]                 app_n;
     km_ring_ent_t [TT_RING-1:0] app;
     logic [1:0]                 app_drop;  // appends that did not fit: q_drop
+    km_epoch_t                  ep;        // epoch of the decision, for SA_KEEP_MV
   } km_stl_req_t;
 
   // read job for a channel reader

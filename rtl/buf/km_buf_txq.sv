@@ -29,7 +29,7 @@ module km_buf_txq
     // pops wait while held; an old-bank pop leaves a moved entry
     input  logic                 pop_hold_i,
     input  logic                 pop_old_i,
-    input  logic                 epoch_i,
+    input  km_epoch_t            epoch_i,
     // scheduler
     output km_qhead_t      [4:0] qhead_o,
     input  logic                 ttpop_vld_i,
@@ -55,7 +55,7 @@ module km_buf_txq
     input  logic                 rel_rdy_i,
     output km_rel_req_t          rel_o,
     // statistics: events this cycle
-    output logic           [2:0] qdrop_cnt_o,
+    output logic           [3:0] qdrop_cnt_o,
     output logic           [1:0] ttflush_cnt_o,
     // checker visibility
     output logic                 done_ovf_o
@@ -118,6 +118,13 @@ module km_buf_txq
     assign cls_full[k] = (cls_cnt_q[k] >= host_all_regs_i.ref_limit[CH][k]);
   end
 
+  // room for settle appends: TT replicas below the limit, saturated at 4
+  km_cell_cnt_t cls_tt_gap;
+  logic [2:0] cls_tt_room;
+  assign cls_tt_gap = host_all_regs_i.ref_limit[CH][CLS_TT] - cls_cnt_q[CLS_TT];
+  assign cls_tt_room = cls_full[CLS_TT] ? 3'd0 :
+      ((cls_tt_gap >= km_cell_cnt_t'(4)) ? 3'd4 : 3'(cls_tt_gap));
+
   // release arbiter sources
   logic     [NUM_RSRC-1:0] rsrc_vld;
   km_cell_t [NUM_RSRC-1:0] rsrc_head;
@@ -128,33 +135,38 @@ module km_buf_txq
   localparam int RS_LIST = 3;
 
   // ================================================================ TT rings
-  ring_state_e                ring_state_q;
-  ring_op_e                   ring_op_q;
-  km_vl_idx_t                 ring_vl_q;
-  km_ring_ent_t               ring_new_q;
-  logic                       ring_old_q;
+  localparam int REL_N = 2 * TT_RING;  // a settle write: removed entries and refused appends
+
+  ring_state_e              ring_state_q;
+  ring_op_e                 ring_op_q;
+  km_vl_idx_t               ring_vl_q;
+  km_ring_ent_t             ring_new_q;
+  logic                     ring_old_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the row address is taken from ring_vl_q
-  km_stl_req_t                stl_q;
+  km_stl_req_t              stl_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  km_vl_idx_t                 init_idx_q;
-  km_ring_row_t               row_rd;
-  km_ring_row_t               row_wr;
-  logic                       row_wen;
-  logic                       ring_issue;
-  ring_op_e                   ring_op_sel;
-  km_vl_idx_t                 ring_vl_sel;
-  logic                       ring_push_tt;
-  logic                       ring_pop_req;
-  km_cell_t     [TT_RING-1:0] rrel_q;  // entries to release
-  logic         [        1:0] rrel_cnt_q;
-  logic         [        1:0] ring_qdrop;
-  logic         [        1:0] ring_flush_n;
-  logic         [        1:0] ring_rel_n;
-  km_cell_t     [TT_RING-1:0] ring_rel_head;
-  logic                       ring_pop_hit;
-  logic         [        2:0] ring_kept_n;  // entries a settle write keeps or appends
-  logic         [        1:0] ring_add_n;  // entries added: push, appends
-  logic         [        1:0] ring_rm_n;  // entries removed: flush, settle
+  km_vl_idx_t               init_idx_q;
+  km_ring_row_t             row_rd;
+  km_ring_row_t             row_wr;
+  logic                     row_wen;
+  logic                     ring_issue;
+  ring_op_e                 ring_op_sel;
+  km_vl_idx_t               ring_vl_sel;
+  logic                     ring_push_tt;
+  logic                     ring_pop_req;
+  km_cell_t     [REL_N-1:0] rrel_q;  // entries to release
+  logic         [      2:0] rrel_cnt_q;
+  logic         [      2:0] ring_qdrop;
+  logic         [      1:0] ring_flush_n;
+  logic         [      2:0] ring_rel_n;
+  km_cell_t     [REL_N-1:0] ring_rel_head;
+  logic         [      2:0] tt_room_q;  // TT entries below ref_limit, saturated at 4
+  logic         [      2:0] app_room;
+  logic         [      2:0] app_acc_n;
+  logic                     ring_pop_hit;
+  logic         [      2:0] ring_kept_n;  // entries a settle write keeps or appends
+  logic         [      1:0] ring_add_n;  // entries added: push, appends
+  logic         [      1:0] ring_rm_n;  // entries removed: flush, settle
 
   assign ring_push_tt = push_vld_i && (push_i.cls == KM_CLS_TT);
   assign ring_pop_req = ttpop_vld_i && !pop_hold_i;
@@ -180,7 +192,7 @@ module km_buf_txq
   assign stl_rdy_o = ring_issue && ((ring_op_sel == RO_PROBE) || (ring_op_sel == RO_WRITE));
   // an old-bank pop leaves a frame already copied for the armed bank
   assign ring_pop_hit = (row_rd.cnt != '0) && !(ring_old_q && row_rd.ent[row_rd.rd].moved &&
-      (row_rd.ent[row_rd.rd].mv_ep == epoch_i));
+      (row_rd.ent[row_rd.rd].ep == epoch_i));
 
   always_comb begin
     km_ring_ent_t e;
@@ -194,6 +206,8 @@ module km_buf_txq
     ring_kept_n = '0;
     ring_add_n = '0;
     ring_rm_n = '0;
+    app_room = '0;
+    app_acc_n = '0;
     if (ring_state_q == R_INIT) begin
       row_wr  = '0;
       row_wen = 1'b1;
@@ -208,8 +222,8 @@ module km_buf_txq
         end
         RO_PUSH: begin
           if (!ch_en || cls_full[CLS_TT] || (row_rd.cnt == 2'(TT_RING))) begin
-            ring_qdrop = 2'd1;
-            ring_rel_n = 2'd1;
+            ring_qdrop = 3'd1;
+            ring_rel_n = 3'd1;
             ring_rel_head[0] = ring_new_q.head;
           end else begin
             row_wr.ent[1'(row_rd.rd+row_rd.cnt[0])] = ring_new_q;
@@ -222,7 +236,7 @@ module km_buf_txq
           row_wr.cnt = '0;
           row_wen = 1'b1;
           ring_flush_n = row_rd.cnt;
-          ring_rel_n = row_rd.cnt;
+          ring_rel_n = 3'(row_rd.cnt);
           ring_rm_n = row_rd.cnt;
           ring_rel_head[0] = row_rd.ent[row_rd.rd].head;
           ring_rel_head[1] = row_rd.ent[!row_rd.rd].head;
@@ -235,16 +249,20 @@ module km_buf_txq
             e = row_rd.ent[1'(row_rd.rd+1'(i))];
             if (2'(i) < row_rd.cnt) begin
               unique case (stl_q.act[i])
-                SA_KEEP, SA_KEEP_MV: begin
+                SA_KEEP, SA_KEEP_MV, SA_KEEP_CLR: begin
                   if (stl_q.act[i] == SA_KEEP_MV) begin
                     e.moved = 1'b1;
-                    e.mv_ep = epoch_i;
+                    e.ep = stl_q.ep;
+                  end
+                  if (stl_q.act[i] == SA_KEEP_CLR) begin
+                    e.moved = 1'b0;
+                    e.copy  = 1'b0;
                   end
                   row_wr.ent[ring_kept_n[0]] = e;
                   ring_kept_n = ring_kept_n + 1'b1;
                 end
                 SA_REL, SA_REL_CNT: begin
-                  ring_rel_head[ring_rel_n[0]] = e.head;
+                  ring_rel_head[ring_rel_n[1:0]] = e.head;
                   ring_rel_n = ring_rel_n + 1'b1;
                   if (stl_q.act[i] == SA_REL_CNT) ring_flush_n = ring_flush_n + 1'b1;
                 end
@@ -253,15 +271,24 @@ module km_buf_txq
               if (stl_q.act[i] inside {SA_REL, SA_REL_CNT, SA_DROP}) ring_rm_n = ring_rm_n + 1'b1;
             end
           end
+          // appends held to ref_limit; a refused one gives its reference back (q_drop)
+          app_room   = ch_en ? (tt_room_q + 3'(ring_rm_n)) : '0;
+          ring_qdrop = 3'(stl_q.app_drop);
           for (int i = 0; i < TT_RING; i++) begin
             if (2'(i) < stl_q.app_n) begin
-              row_wr.ent[ring_kept_n[0]] = stl_q.app[i];
-              ring_kept_n = ring_kept_n + 1'b1;
+              if (app_acc_n < app_room) begin
+                row_wr.ent[ring_kept_n[0]] = stl_q.app[i];
+                ring_kept_n = ring_kept_n + 1'b1;
+                app_acc_n = app_acc_n + 1'b1;
+              end else begin
+                ring_rel_head[ring_rel_n[1:0]] = stl_q.app[i].head;
+                ring_rel_n = ring_rel_n + 1'b1;
+                ring_qdrop = ring_qdrop + 1'b1;
+              end
             end
           end
           row_wr.cnt = 2'(ring_kept_n);
-          ring_add_n = stl_q.app_n;
-          ring_qdrop = stl_q.app_drop;
+          ring_add_n = 2'(app_acc_n);
         end
         default: ;  // RO_PROBE reads only
       endcase
@@ -292,6 +319,7 @@ module km_buf_txq
       init_idx_q <= '0;
       rrel_q <= '0;
       rrel_cnt_q <= '0;
+      tt_room_q <= '0;
       ttpop_rsp_vld_o <= 1'b0;
       ttpop_rsp_o <= '0;
       stl_rsp_vld_o <= 1'b0;
@@ -312,7 +340,8 @@ module km_buf_txq
             ring_new_q.len <= push_i.len;
             ring_new_q.mask <= push_i.mask;
             ring_new_q.moved <= 1'b0;
-            ring_new_q.mv_ep <= 1'b0;
+            ring_new_q.copy <= 1'b0;
+            ring_new_q.ep <= '0;
             ring_old_q <= pop_old_i;
             stl_q <= stl_i;
             ring_state_q <= R_MOD;
@@ -338,8 +367,12 @@ module km_buf_txq
         rrel_q <= ring_rel_head;
         rrel_cnt_q <= ring_rel_n;
       end else if (rsrc_gnt[RS_RING]) begin
-        rrel_q[0]  <= rrel_q[1];
+        for (int i = 0; i < REL_N - 1; i++) rrel_q[i] <= rrel_q[i+1];
         rrel_cnt_q <= rrel_cnt_q - 1'b1;
+      end
+      // room under ref_limit, taken at the issue so the write's compare stays short
+      if (ring_issue) begin
+        tt_room_q <= cls_tt_room;
       end
     end
   end
@@ -643,6 +676,6 @@ module km_buf_txq
   end
 
   // ---------------------------------------------------------------- events
-  assign qdrop_cnt_o   = 3'(ring_qdrop) + 3'(lq_qdrop) + 3'(flush_wait_q && lq_pop_vld);
+  assign qdrop_cnt_o   = 4'(ring_qdrop) + 4'(lq_qdrop) + 4'(flush_wait_q && lq_pop_vld);
   assign ttflush_cnt_o = ring_flush_n;
 endmodule

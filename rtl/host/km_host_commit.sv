@@ -20,6 +20,8 @@ module km_host_commit
     input  logic                           tb_done_i,        // answer of our request
     input  logic                           tb_timeout_i,
     input  logic              [      31:0] tb_rdata_i,
+    // buffer settle pass: a new epoch (arm, target move) and the release wait for it
+    input  logic                           settle_busy_i,
     output km_bank_t                       bank_o,
     output logic                           shadow_locked_o,
     output km_commit_status_t              status_o,
@@ -114,6 +116,14 @@ module km_host_commit
   logic            [IMG_ENT_W-1:0] err_entry_set;
   logic                            fail_image;
   logic                            fail_late;
+  // cycle length and sync while locked
+  logic            [         31:0] cmt_ic_dur_q;  // values at COMMIT
+  logic            [          3:0] cmt_cc_log2_q;
+  logic                            cc_len_diff_q;
+  logic                            cc_len_err;  // found while the image is read or checked
+  logic                            fail_cclen;  // found in the arm step or while armed
+  logic                            prev_sync_ok_q;
+  logic                            sync_lost;
   km_commit_code_e                 late_code;
   logic                            crc_match;
   // reach tracker: first communication cycle starting at or after now + COMMIT_LEAD
@@ -346,10 +356,13 @@ module km_host_commit
             state_nxt = (err_q || !crc_match) ? ST_IDLE : ST_ARM;
           end
         end
-        ST_ARM:   if (fail_late || target_en) state_nxt = fail_late ? ST_IDLE : ST_ARMED;
+        ST_ARM: begin
+          if (fail_cclen || fail_late) state_nxt = ST_IDLE;
+          else if (target_en) state_nxt = ST_ARMED;
+        end
         ST_ARMED: begin
           if (swap_hit) state_nxt = ST_TRANS;
-          else if (fail_late) state_nxt = ST_IDLE;
+          else if (fail_late || fail_cclen) state_nxt = ST_IDLE;
         end
         ST_TRANS: if (trans_done) state_nxt = ST_IDLE;
         default:  ;
@@ -411,6 +424,31 @@ module km_host_commit
     if (!rst_n) cc_len_q <= '0;
     else cc_len_q <= CC_LEN_W'(regs_i.ic_dur) << regs_i.cc_log2;
   end
+
+  // The checks and the target used the cycle length at COMMIT: a change before the swap fails
+  // the commit. Registered compare; a change in the swap cycle itself is too late to matter.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmt_ic_dur_q   <= '0;
+      cmt_cc_log2_q  <= '0;
+      cc_len_diff_q  <= 1'b0;
+      prev_sync_ok_q <= 1'b0;
+    end else begin
+      if (start) begin
+        cmt_ic_dur_q  <= regs_i.ic_dur;
+        cmt_cc_log2_q <= regs_i.cc_log2;
+      end
+      cc_len_diff_q  <= !start && (state_q != ST_IDLE) && (state_q != ST_TRANS) &&
+          ((regs_i.ic_dur != cmt_ic_dur_q) || (regs_i.cc_log2 != cmt_cc_log2_q));
+      prev_sync_ok_q <= time_i.sync_ok;
+    end
+  end
+
+  assign cc_len_err = cc_len_diff_q && (reading || state_q == ST_DRAIN);
+  assign fail_cclen = cc_len_diff_q && !swap_hit && (state_q == ST_ARM || state_q == ST_ARMED);
+  // sync_ok or cc_valid falling while armed: the target cycle is no longer known to be the one
+  // the host named
+  assign sync_lost  = (prev_sync_ok_q && !time_i.sync_ok) || (prev_cc_valid_q && !time_i.cc_valid);
 
   km_host_imgchk u_imgchk (
       .clk         (clk),
@@ -514,13 +552,19 @@ module km_host_commit
     fail_late = 1'b0;
     late_code = KM_CMT_LATE;
     // target_ok_q lags a COMMIT_CYCLE write by one cycle: decide after it
-    if ((state_q == ST_ARM || (state_q == ST_ARMED && recheck_q)) && !swap_hit &&
+    if (state_q == ST_ARMED && sync_lost && !swap_hit && !fail_cclen) begin
+      fail_late = 1'b1;
+      late_code = KM_CMT_SYNC_LOST;
+    end else if (fail_cclen) begin
+      fail_late = 1'b0;
+    end else if ((state_q == ST_ARM || (state_q == ST_ARMED && recheck_q)) && !swap_hit &&
         !regs_i.commit_cycle_we) begin
       if (state_q == ST_ARMED) late_code = KM_CMT_RECHECK;
       if (!time_i.cc_valid) begin
         fail_late = 1'b1;
         late_code = KM_CMT_NO_CYCLE;
-      end else if (reach_ready) begin
+      end else if (reach_ready && !settle_busy_i) begin
+        // a new target is a new settle epoch: the buffer's last pass must be over
         target_en = target_ok_q;
         fail_late = !target_ok_q;
       end
@@ -559,7 +603,8 @@ module km_host_commit
     else trans_over_q <= !swap_hit && !swap_q && km_time_ge(time_i.ns, km_ns_t'(trans_end_q));
   end
 
-  assign trans_done = state_q == ST_TRANS && trans_over_q;
+  // the retired bank is released once no settle of its frames is pending
+  assign trans_done = state_q == ST_TRANS && trans_over_q && !settle_busy_i;
 
   // ---------------------------------------------------------------- status and interrupts
   assign fail_image = state_q == ST_DRAIN && state_nxt == ST_IDLE;
@@ -576,6 +621,11 @@ module km_host_commit
       err_code_set  = fsm_err_code;
       err_ch_set    = ch_q;
       err_entry_set = IMG_ENT_W'(idx_q);
+    end else if (cc_len_err || fail_cclen) begin
+      err_set       = 1'b1;
+      err_code_set  = KM_CMT_CC_LEN;
+      err_ch_set    = '0;
+      err_entry_set = '0;
     end else if (fail_image && !err_q) begin
       err_set       = 1'b1;
       err_code_set  = KM_CMT_CRC;
@@ -621,7 +671,7 @@ module km_host_commit
       irq_late_q <= 1'b0;
     end else begin
       irq_done_q <= trans_done;
-      irq_err_q  <= fail_image;
+      irq_err_q  <= fail_image || fail_cclen;
       irq_late_q <= fail_late;
     end
   end

@@ -37,9 +37,11 @@ module km_host_if
     output km_regs_t                     host_all_regs_o,
     output km_bank_t                     host_all_bank_o,
     output km_rate_e        [NUM_CH-1:0] host_all_rate_o,
-    output km_rate_e        [NUM_CH-1:0] host_all_rate_next_o,  // bank active after the commit
+    output km_rate_e        [NUM_CH-1:0] host_all_rate_next_o,    // bank active after the commit
     output km_tbus_req_t                 host_all_tbus_o,
-    input  km_tbus_rsp_t                 all_host_tbus_i,       // OR of every owner's response
+    input  km_tbus_rsp_t                 all_host_tbus_i,         // OR of every owner's response
+    input  logic                         buf_host_init_done_i,    // tables cleared after reset
+    input  logic                         buf_host_settle_busy_i,  // commit settle pass runs
     // status
     input  km_time_t                     time_all_time_i,
     input  km_sync_status_t              sync_all_status_i,
@@ -144,6 +146,7 @@ module km_host_if
       .cmt_tb_done_o   (cmt_tb_done),
       .cmt_tb_timeout_o(cmt_tb_timeout),
       .cmt_tb_rdata_o  (cmt_tb_rdata),
+      .tbus_open_i     (buf_host_init_done_i),
       .host_all_tbus_o (host_all_tbus_o),
       .all_host_tbus_i (all_host_tbus_i)
   );
@@ -192,6 +195,7 @@ module km_host_if
       .tb_done_i      (cmt_tb_done),
       .tb_timeout_i   (cmt_tb_timeout),
       .tb_rdata_i     (cmt_tb_rdata),
+      .settle_busy_i  (buf_host_settle_busy_i),
       .bank_o         (host_all_bank_o),
       .shadow_locked_o(shadow_locked),
       .status_o       (commit_status),

@@ -125,6 +125,8 @@ module km_top
 
   // table-bus responses, OR-ed (every owner drives zero when not acking)
   km_tbus_rsp_t                        buf_host_tbus;
+  logic                                buf_host_init_done;
+  logic                                buf_host_settle_busy;
   km_tbus_rsp_t                        shp_host_tbus;
   km_tbus_rsp_t                        red_host_tbus;
   km_tbus_rsp_t                        sync_host_tbus;
@@ -348,6 +350,8 @@ module km_top
     .host_all_rate_next_o(host_all_rate_next),
     .host_all_tbus_o  (host_all_tbus),
     .all_host_tbus_i  (all_host_tbus),
+    .buf_host_init_done_i(buf_host_init_done),
+    .buf_host_settle_busy_i(buf_host_settle_busy),
     .time_all_time_i  (time_all_time),
     .sync_all_status_i(sync_all_status),
     .all_host_irq_i   (all_host_irq)
@@ -389,6 +393,8 @@ module km_top
     .time_all_time_i        (time_all_time),
     .host_all_tbus_i        (host_all_tbus),
     .buf_host_tbus_o        (buf_host_tbus),
+    .buf_host_init_done_o   (buf_host_init_done),
+    .buf_host_settle_busy_o (buf_host_settle_busy),
     .host_buf_tx_vld_i      (host_buf_tx_vld),
     .buf_host_tx_rdy_o      (buf_host_tx_rdy),
     .host_buf_tx_i          (host_buf_tx),

@@ -1,0 +1,58 @@
+// Bound checker for km_buf_settle: a pop held for a settle waits at most NUM_CH + 1 settles
+// (the one in flight, then one per channel round robin), and settle writes keep the epoch.
+module km_buf_settle_chk
+  import km_pkg::*;
+  import km_buf_pkg::*;
+(
+    input logic                     clk,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
+    input logic                     rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic        [NUM_CH-1:0] pop_need,
+    input logic                     st_busy,
+    input logic                     void_now,
+    input logic                     settle_start,
+    input logic        [NUM_CH-1:0] stl_vld_o,
+    input km_stl_req_t [NUM_CH-1:0] stl_o,
+    input km_epoch_t                st_ep_q
+);
+  localparam int CNT_W = 4;
+  localparam int BOUND = NUM_CH + 1;
+
+  logic [NUM_CH-1:0][CNT_W-1:0] waited_q;  // settles seen by a held pop, the first one included
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CH; c++) begin
+        // a swap or an epoch step may settle a held pop twice: the bound is for steady operation
+        if (!pop_need[c] || void_now) waited_q[c] <= '0;
+        else if (waited_q[c] == '0) waited_q[c] <= CNT_W'(st_busy) + CNT_W'(settle_start);
+        else if (settle_start && (waited_q[c] != '1)) waited_q[c] <= waited_q[c] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
+    a_pop_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(waited_q[c]) <= BOUND);
+
+    // a ring write marks in the epoch it was decided in
+    a_write_epoch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stl_vld_o[c] && !stl_o[c].probe |-> stl_o[c].ep == st_ep_q);
+  end
+endmodule
+
+bind km_buf_settle km_buf_settle_chk u_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pop_need(pop_need),
+    .st_busy(st_busy),
+    .void_now(void_now),
+    .settle_start(st_state_q == ST_IDLE && (pop_start != '0 || pass_start) && !pass_restart_q),
+    .stl_vld_o(stl_vld_o),
+    .stl_o(stl_o),
+    .st_ep_q(st_ep_q)
+);
