@@ -181,7 +181,7 @@ bits     name        meaning
                      7 open ≥ close, 8 more than 8 windows occupied, 9 table-bus timeout,
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
                      armed, 12 no cycle origin, 13 IC_DUR or CC_LOG2 changed between COMMIT
-                     and the swap, 14 sync lost while armed (``sync_ok`` or ``cc_valid`` fell)
+                     and the swap, 14 target cycle reached without sync (``sync_ok`` low)
 17:16    ERR_CH      channel of a table error (codes 2-9)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================

@@ -55,7 +55,7 @@ packet, 2 banks        1p     NUM_CELLS x 256 each            2 x 256 x 256     
 link (next cell)       1r1w   NUM_CELLS x CELL_W              256 x 8           4096 x 12
 descriptor             1r1w   NUM_CELLS x (CELL_W+21+VL_W)    256 x 35          4096 x 43
 TX queue link, per ch  1r1w   NUM_CELLS x (CELL_W+11)         256 x 19          4096 x 23
-TT rings, per ch       1r1w   NUM_VL x 3+2(CELL_W+13+NUM_CH)  64 x 49           1024 x 59
+TT rings, per ch       1r1w   NUM_VL x 3+2(CELL_W+15+NUM_CH)  64 x 53           1024 x 63
 RX queue link          1r1w   NUM_CELLS x (CELL_W+93)         256 x 101         4096 x 105
 VL words, 2 banks      1r1w   4 x NUM_VL x 32                 4 x 64 x 32       4 x 1024 x 32
 sequence numbers       1r1w   NUM_VL x 8                      64 x 8            1024 x 8
@@ -195,9 +195,10 @@ Design: settle per VL, decided from the rings themselves.
   decide per entry (table below); issue one refcount add per frame, then the RC descriptors,
   then one ring write per channel that changes. About 12 cycles.
 - Triggers: a pop marked ``nb`` (staged for N's target cycle or later) while armed; any pop of
-  a VL the post-swap pass has not reached yet; the post-swap pass itself (128-cycle hold, then
-  every VL; it replaces the flush sweep). A triggered pop is answered after its settle. A
-  channel disable runs the disable flush above.
+  a VL the post-swap pass has not reached yet, from the swap cycle on (the pass itself starts a
+  cycle later); the post-swap pass itself (128-cycle hold, then every VL; it replaces the flush
+  sweep); the undo pass (below). A triggered pop is answered after its settle; held pops are
+  served round robin over the channels. A channel disable runs the disable flush above.
 - An O pop (``nb`` = 0) that meets a moved entry answers a miss (``tt_empty``) and leaves the
   ring: the frame already belongs to N, so an O dispatch staged late cannot send a frame a
   settle has moved.
@@ -247,9 +248,12 @@ Settle engine, one settle in flight; a triggered settle goes before the pass's n
 
 ::
 
-  IDLE ─► VLRD ─► PROBE ─► DECIDE ─► ACT ─► ADD ─► RCD ─► WRITE ─► IDLE
-          N words  row v,    frames of  actions, one per  one per  one ring write per
-          (lock v) every ch  the rows   appends  frame    RC frame channel, unlock v
+  IDLE ─► VLRD ─► PROBE ─► DECIDE ─► APP ─► ACT ─► ADD ─► RCD ─► WRITE ─► IDLE
+          N words  row v,    frames of  copies  actions one per  one per  one ring write per
+          (lock v) every ch  the rows   (slots)         frame    RC frame channel, unlock v
+
+DECIDE, APP and ACT are one registered step each (frames; copies and their ring slots; actions
+and refcount deltas), so no decision path spans more than one of them.
 
 Ports: txq ``stl`` request (probe, or write with an action per ring slot: keep, keep and set
 moved, remove with a release, remove with a counted release, remove without release; up to two
@@ -262,7 +266,10 @@ Appends add their number to the refcount (one add per frame, accepted by the rel
 before the ring writes, so no new copy is sent and released first). An RC move removes every
 copy without a release and adds ``RC channels − copies found`` (signed, REF_W + 1 bits): the
 frame is unstarted and not moved, so all its references are in the rings. An append into a full
-ring is dropped for that channel (``q_drop``) and left out of the add.
+ring is dropped for that channel (``q_drop``) and left out of the add. An append is also held to
+``ref_limit[ch][tt]``: txq takes the room below the limit when it accepts the write and refuses
+the appends beyond it (and on a disabled channel), releasing each one's reference (``q_drop``),
+since the add has already counted it.
 
 Interfaces. ``km_tt_pop_t`` carries ``nb``, set by km_tt_sched from the bank of the dispatch
 entry it stages: on a channel in both masks a pop just before the swap is either O's last
@@ -270,18 +277,19 @@ dispatch or N's prefetched first one, and only the scheduler knows which. The di
 carries the bound mask; km_buf_mgr merges settle RC descriptors with the RC writer's in front of
 the shaper (no second ``KM_VC_TX``).
 
-Cost. A ring entry adds its bound mask, *moved* and the commit epoch of *moved* (one bit that
-flips at each arming, so a later commit ignores it): rows of 64 x 49 bench, 1,024 x 59 flight.
-Per settle: one VL word read, one ring read and at most one write per channel, one
-release-pipeline slot per frame. A settle takes about 12 cycles; the pass 128 + 12 NUM_VL
-cycles (bench 1.8 µs, flight 25 µs); a triggered pop waits at most NUM_CH + 1 settles (about
-100 ns), far inside LEAD.
+Cost. A ring entry adds its bound mask, *moved*, *copy* and their 2-bit epoch: rows of 64 x 53
+bench, 1,024 x 63 flight. Per settle: one VL word read, one ring read and at most one write per
+channel, one release-pipeline slot per frame. A settle takes about 13 cycles; the post-swap
+pass 128 + 13 NUM_VL cycles (bench 1.9 µs, flight 27 µs), the undo pass 13 NUM_VL; a triggered
+pop waits at most NUM_CH + 1 settles (about 100 ns, asserted in ``km_buf_settle_chk`` outside a
+swap or epoch step), far inside LEAD.
 
 Limits. A frame whose copy was dropped on one channel at push (``q_drop``) counts as started.
 A frame admitted within about 128 cycles of a settle of its VL goes at the next dispatch, as a
-frame admitted after staging does. Appends are not held to ``ref_limit``. A commit armed before
-the previous pass ends (flight: closer than 25 µs after the swap) may count a moved copy as
-``tt_flush``. RC frames whose VL becomes TT are outside the rule.
+frame admitted after staging does. The ``ref_limit`` room is taken when txq accepts the write,
+so releases of other frames in the same cycles are not counted (the limit holds, conservatively).
+A frame the scheduler already popped for a target that then moves is the scheduler's: the undo
+restores the rings, not staged frames. RC frames whose VL becomes TT are outside the rule.
 
 Drops and counters
 ------------------
@@ -291,10 +299,11 @@ drop                                             counter
 ===============================================  ============================================
 TT/RC host frame fails a check                   ``buf_sta_vlevt_o`` KM_VC_TX_DROP for the VL
 TT/RC host frame admitted                        ``buf_sta_vlevt_o`` KM_VC_TX
+TT/RC host frame, VL field >= NUM_VL             ``tx_vl_drop`` on channel 0
 BE host frame fails a check                      ``q_drop`` on each channel of its sideband mask
 shaper drop (``shp_buf_rel_drop_i``)             KM_VC_TX_DROP for the VL, frame freed
 replica over the reference limit, ring full,     ``q_drop`` on that channel
-channel disabled at push
+channel disabled at push; settle append refused
 RC/BE replica flushed from a disabled channel    ``q_drop`` on that channel
 TT ring entry flushed (settle, disable)          ``tt_flush`` on that channel
 RX reservation refused                           none here: km_ingress counts ``no_buffer``
@@ -322,7 +331,7 @@ cycle in both configurations, against 0.3125 for 10 Gbit/s.
 Known limits
 ------------
 
-- A table-bus request during the VL-table clear after reset (NUM_VL cycles) is answered after
-  it, which may exceed TBUS_TIMEOUT.
+- The table bus stays closed until the VL-table clear after reset (NUM_VL cycles) is done
+  (``buf_host_init_done_o`` into km_host_ctl), so no request meets the clear.
 - ``host_all_regs_i.en`` is not used; channel enables are.
 - ``rate`` in the transmit metadata is 0; the scheduler sets it.

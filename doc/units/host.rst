@@ -18,10 +18,13 @@ commit, interrupts and the Avalon-ST stages. The register map is ``regs.rst``.
 sub-module      role
 ==============  ===============================================================================
 km_host_wb      WB B4 pipelined slave; two ``km_async_fifo`` (8 deep) for requests
-                {we, adr, dat, sel} and responses {err, dat}; STALL = request FIFO full;
+                {we, adr, dat, sel} and responses {err, dat}; STALL = request FIFO full, or
+                the Wishbone reset held (and its first cycle out);
                 registered ACK/ERR/DAT; ``irq_o`` through ``km_sync_2ff``
 km_host_ctl     request stage: window decode and range checks, one table-bus request at a time,
-                response register; ERR without a bus cycle for anything refused locally
+                none before the buffer's VL-table clear after reset is done (no owner answers
+                late into a later request), response register; ERR without a bus cycle for
+                anything refused locally
 km_host_regs    every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
 km_host_tbus    table-bus master: ``vld`` pulse, ack or timeout after TBUS_TIMEOUT (16) cycles
 km_host_irq     status set on source rising edges, W1C, enable, registered level
@@ -85,15 +88,16 @@ checks                  dispatch count ≤ NUM_SCHED, offsets strictly rising an
 arm                     waits for ``settle_busy`` low; the target must be at or after the first
                         cycle that starts at or after ``now + COMMIT_LEAD``; no cycle origin or
                         too close is a late error
-armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write or a jump of
-                        ``cc_num`` (not +1, or cc_valid rising) re-checks the lead against the
-                        current COMMIT_CYCLE (a move waits for ``settle_busy`` low); failing it
-                        is a late error
-swap                    on ``cc_pulse`` with ``cc_num == target_cc``: ``swap`` for one cycle (the
-                        next), active and the port rates flip, ``armed = 0``
+armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write, a jump of ``cc_num``
+                        (not +1, or cc_valid rising) or ``sync_ok`` rising re-checks the lead
+                        against the current COMMIT_CYCLE (a move waits for ``settle_busy`` low);
+                        failing it is a late error
+swap                    on ``cc_pulse`` with ``cc_num == target_cc`` and ``sync_ok``: ``swap`` for
+                        one cycle (the next), active and the port rates flip, ``armed = 0``
 cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the swap:
                         code 13 (the checks and the target used the old length)
-sync lost               ``sync_ok`` or ``cc_valid`` falling while armed: code 14, no swap
+sync lost               no swap without ``sync_ok``: the target's ``cc_pulse`` without it is code
+                        14; ``sync_ok`` rising while armed re-checks the lead (as a jump)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
 done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
                         (now the shadow) unlocks; DONE and COMMIT_DONE
@@ -136,8 +140,9 @@ Built: everything above. Not built or not covered:
   windows; a window longer than a whole cycle is checked against the next cycle only.
 * A cycle length of 0 leaves a commit waiting in the arm step (locked).
 * No abort: a commit is ended by a late error, e.g. by writing a near COMMIT_CYCLE while armed.
-* ``settle_busy`` is the buffer's only: the scheduler's last old-bank dispatch and the ingress
-  windows of the old bank end within TRANSITION and report nothing.
+* Only the buffer reports pending old-bank work (``settle_busy``). Other old-bank use after the
+  swap (the scheduler's frames staged before it, ingress windows of the old bank, the second
+  receive adapter) is expected to end within TRANSITION; it is not reported or checked.
 
 No unit test in the suite covers the commit yet. A private smoke run (both configurations, with
 assertions) passed: two good commits with the swap on the named cycle, rates switched and
@@ -153,7 +158,8 @@ Assertions
 Bound checkers ``km_host_*_chk``: one WB answer per accepted request and never ACK with ERR; FIFO
 outputs stable while not taken; one table-bus request outstanding, exactly one answer per request
 within TBUS_TIMEOUT + 1, no ack outside a request, rdata zero without ack; skid stability on both
-sides and depth ≤ 2; on the BANK register view, swap exactly on a change and only while
+sides and depth ≤ 2; STALL high in the Wishbone reset; no table-bus request before the clear
+is done; on the BANK register view, swap exactly on a change and only while
 disabled; irq level equal to OR(status & enable). ``km_host_commit_chk``: a commit swap only in the cycle after
 the armed target's ``cc_pulse``, a direct swap only unlocked and disabled, swap exactly when
 active changes, armed and transition only while locked, no COMMIT while locked, shadow rates

@@ -137,7 +137,7 @@ package km_host_pkg;
     KM_CMT_RECHECK     = 4'd11,  // COMMIT_CYCLE write or cycle jump while armed: lead lost [S4]
     KM_CMT_NO_CYCLE    = 4'd12,  // no communication-cycle origin (cc_valid low)
     KM_CMT_CC_LEN      = 4'd13,  // IC_DUR or CC_LOG2 changed between COMMIT and the swap
-    KM_CMT_SYNC_LOST   = 4'd14   // sync_ok or cc_valid fell while armed
+    KM_CMT_SYNC_LOST   = 4'd14   // target cycle reached without sync_ok
   } km_commit_code_e;
 
   typedef struct packed {
