@@ -123,7 +123,9 @@ module km_host_commit
   logic                            cc_len_err;  // found while the image is read or checked
   logic                            fail_cclen;  // found in the arm step or while armed
   logic                            prev_sync_ok_q;
-  logic                            sync_lost;
+  logic                            sync_back;  // sync_ok rising
+  logic                            target_pulse;  // the armed target's cycle starts
+  logic                            sync_miss;  // ... without sync: no swap
   km_commit_code_e                 late_code;
   logic                            crc_match;
   // reach tracker: first communication cycle starting at or after now + COMMIT_LEAD
@@ -446,9 +448,9 @@ module km_host_commit
 
   assign cc_len_err = cc_len_diff_q && (reading || state_q == ST_DRAIN);
   assign fail_cclen = cc_len_diff_q && !swap_hit && (state_q == ST_ARM || state_q == ST_ARMED);
-  // sync_ok or cc_valid falling while armed: the target cycle is no longer known to be the one
-  // the host named
-  assign sync_lost  = (prev_sync_ok_q && !time_i.sync_ok) || (prev_cc_valid_q && !time_i.cc_valid);
+  // Without sync the cycle number may not be the network's: the swap waits for sync, a target
+  // reached without it fails, and sync coming back re-checks the lead (as a cycle jump does).
+  assign sync_back  = !prev_sync_ok_q && time_i.sync_ok;
 
   km_host_imgchk u_imgchk (
       .clk         (clk),
@@ -540,7 +542,7 @@ module km_host_commit
 
   // ---------------------------------------------------------------- arm, swap, transition
   // A COMMIT_CYCLE write or a cycle jump while armed re-checks the lead [S4].
-  assign recheck_due = state_q == ST_ARMED && (regs_i.commit_cycle_we || cc_jump);
+  assign recheck_due = state_q == ST_ARMED && (regs_i.commit_cycle_we || cc_jump || sync_back);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) recheck_q <= 1'b0;
@@ -552,7 +554,7 @@ module km_host_commit
     fail_late = 1'b0;
     late_code = KM_CMT_LATE;
     // target_ok_q lags a COMMIT_CYCLE write by one cycle: decide after it
-    if (state_q == ST_ARMED && sync_lost && !swap_hit && !fail_cclen) begin
+    if (sync_miss && !fail_cclen) begin
       fail_late = 1'b1;
       late_code = KM_CMT_SYNC_LOST;
     end else if (fail_cclen) begin
@@ -576,8 +578,10 @@ module km_host_commit
     else if (target_en) target_q <= regs_i.commit_cycle;
   end
 
-  assign swap_hit = state_q == ST_ARMED && !recheck_q && !cc_jump && time_i.cc_pulse &&
+  assign target_pulse = state_q == ST_ARMED && !recheck_q && !cc_jump && time_i.cc_pulse &&
       time_i.cc_num == target_q;
+  assign swap_hit = target_pulse && time_i.sync_ok;
+  assign sync_miss = target_pulse && !time_i.sync_ok;
   assign direct_swap = bank_we_i && bank_wdata_i != active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
