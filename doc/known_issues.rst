@@ -34,9 +34,8 @@ Not covered by a project test
   test (the re-check on a cycle jump is tested).
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
   tested).
-* Copies of a TT frame added at a commit into a full ring or onto a disabled channel, a commit
-  armed before the previous settle pass ends, random traffic across a commit: not in the buffer
-  unit bench.
+* Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
+  ``ref_limit``, random traffic across a commit: not in the buffer unit bench.
 * Diagnostic frame and interrupts: no top-level test.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
@@ -84,25 +83,25 @@ Weaknesses
   (deliver-all if either bank sets it, the smaller SKEW_MAX), because the descriptor carries no
   bank; a redundant copy can be delivered for a VL that leaves deliver-all.
 * Commit: the image walk takes about 7 core cycles per word (about 72 µs in flight with empty
-  tables); the retired bank is released when TRANSITION ends without asking the units whether an
-  old-bank operation is pending; a change of ``ic_dur`` or ``cc_log2`` while armed is not
-  detected; a loss of sync while armed leaves the commit armed.
+  tables). Only the buffer reports pending old-bank work before the retired bank is released;
+  the scheduler's frames staged before the swap, the ingress windows of the old bank and the
+  second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
+  armed without sync holds its swap until sync returns or its target passes (code 14).
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
   released, not the best one; corrections are whole nanoseconds; the acceptance window must
   close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
   Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
   in the top-level tests: inside the 40 ns target, cause not diagnosed.
-* ``km_buf_mgr`` settle at a commit: its decision stages are not timed at 500 MHz; a frame with a
-  copy dropped at push (``q_drop``) counts as started; copies added at a commit are not checked
-  against ``ref_limit``; in flight, a commit armed less than about 25 µs after the previous swap
-  may count a moved copy as ``tt_flush``; an RC VL that becomes TT is outside the rule (its
-  queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
+* ``km_buf_mgr`` settle at a commit: a frame with a copy dropped at push (``q_drop``) counts as
+  started; an RC VL that becomes TT is outside the rule (its queued RC frames leave as RC); a
+  started TT frame whose VL becomes RC is flushed. When a target moves or a commit fails while
+  armed, the undo restores the rings, but a frame the scheduler had already staged for the old
+  target is the scheduler's to send or drop. A new arming, a target move and the release of
+  the retired bank wait for the buffer's settle pass (flight: up to about 27 µs after a swap).
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
   exactly its 8-cycle bound under full load (tb_stats_load), with no margin.
-* ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
-  during reset are lost.
-* ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is
-  answered after the clear and can exceed the bus time-out.
+* ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
+  window accesses wait for it, within the Wishbone request FIFO.
 * Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.

@@ -53,8 +53,17 @@ module km_buf_mgr_chk
     input logic         [DELTA_W-1:0] add_delta,
     input logic                       rcd_vld,
     input logic                       rcd_rdy,
-    input km_txdesc_t                 rcd
+    input km_txdesc_t                 rcd,
+    /* verilator lint_off UNUSEDSIGNAL */  // vld and tbl are checked
+    input km_tbus_req_t               host_all_tbus_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       vltab_init_done
 );
+  // the host holds the table bus until the VL words are clear, so no answer comes late
+  a_no_tbus_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    host_all_tbus_i.vld && (host_all_tbus_i.tbl == KM_TBL_VL) |-> vltab_init_done);
+
   // commit settle
   for (genvar c = 0; c < NUM_CH; c++) begin : g_settle
     a_hold_pop :
@@ -195,5 +204,7 @@ bind km_buf_mgr km_buf_mgr_chk u_chk (
     .add_delta(add_delta),
     .rcd_vld(rcd_vld),
     .rcd_rdy(rcd_rdy),
-    .rcd(rcd)
+    .rcd(rcd),
+    .host_all_tbus_i(host_all_tbus_i),
+    .vltab_init_done(vltab_init_done)
 );

@@ -22,8 +22,15 @@ module km_buf_txq_chk
     input logic                    push_rdy_o,
     input km_txq_push_t            push_i,
     input logic                    settle_write,
-    input logic         [2:0]      ring_kept_n
+    input logic         [2:0]      ring_kept_n,
+    input logic                    pop_take,
+    input km_ring_ent_t            pop_ent,
+    input km_epoch_t               epoch_i
 );
+  // a copy of an epoch that ended without its swap never leaves: its pop waits for the undo
+  a_no_stale_copy_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_take |-> !(pop_ent.copy && (pop_ent.ep != epoch_i)));
   a_settle_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
     settle_write |-> (ring_kept_n <= 3'(TT_RING)));
@@ -70,5 +77,8 @@ bind km_buf_txq km_buf_txq_chk u_chk (
     .push_rdy_o(push_rdy_o),
     .push_i(push_i),
     .settle_write((ring_state_q == R_MOD) && (ring_op_q == RO_WRITE)),
-    .ring_kept_n(ring_kept_n)
+    .ring_kept_n(ring_kept_n),
+    .pop_take((ring_state_q == R_MOD) && (ring_op_q == RO_POP) && ring_pop_hit),
+    .pop_ent(row_rd.ent[row_rd.rd]),
+    .epoch_i(epoch_i)
 );
