@@ -24,7 +24,9 @@ module km_buf_txq_chk
     input logic                    settle_write,
     input logic         [2:0]      ring_kept_n,
     input logic                    pop_take,
+    /* verilator lint_off UNUSEDSIGNAL */  // copy and epoch are checked
     input km_ring_ent_t            pop_ent,
+    /* verilator lint_on UNUSEDSIGNAL */
     input km_epoch_t               epoch_i
 );
   // a copy of an epoch that ended without its swap never leaves: its pop waits for the undo
