@@ -468,7 +468,8 @@ module km_buf_settle
         ST_IDLE: begin
           row_got_q <= '0;
           sent_q <= '0;
-          st_void_q <= void_now;
+          // a settle starting now already decides in the new epoch and bank
+          st_void_q <= 1'b0;
           st_ep_q <= epoch_step ? epoch_q + 1'b1 : epoch_q;
           if (pass_restart_q) begin
             // the post-swap pass waits for frames admitted before the swap to reach their rings
