@@ -182,9 +182,8 @@ words 0 to 4; then the port rate of each channel. COMMIT locks the shadow bank, 
 this image, arms if the target communication cycle starts at least COMMIT_LEAD ahead, swaps
 every table at that cycle's start, holds TRANSITION, then releases the retired bank once no
 old-bank operation is pending (``units/host.rst``). A change of IC_DUR or CC_LOG2 between
-COMMIT and the swap fails the commit (code 13). Without sync the swap waits: the target cycle
-reached without ``sync_ok`` fails the commit (code 14), and sync coming back re-checks the
-lead as a cycle jump does. BANK selects the active bank directly only while the block is disabled.
+COMMIT and the swap fails the commit (code 13); the target cycle reached without ``sync_ok``
+fails it (code 14). BANK selects the active bank directly only while the block is disabled.
 
 A TT host frame is bound at admission: class, channel mask and priority, refcount from the mask
 [T5]. A TT frame not started by a commit's boundary is sent under the new bank: at the VL's

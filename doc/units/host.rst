@@ -88,16 +88,16 @@ checks                  dispatch count ≤ NUM_SCHED, offsets strictly rising an
 arm                     waits for ``settle_busy`` low; the target must be at or after the first
                         cycle that starts at or after ``now + COMMIT_LEAD``; no cycle origin or
                         too close is a late error
-armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write, a jump of ``cc_num``
-                        (not +1, or cc_valid rising) or ``sync_ok`` rising re-checks the lead
-                        against the current COMMIT_CYCLE (a move waits for ``settle_busy`` low);
-                        failing it is a late error
+armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write or a jump of ``cc_num``
+                        (not +1, or cc_valid rising) re-checks the lead against the current
+                        COMMIT_CYCLE (a move waits for ``settle_busy`` low); failing it is a late
+                        error
 swap                    on ``cc_pulse`` with ``cc_num == target_cc`` and ``sync_ok``: ``swap`` for
                         one cycle (the next), active and the port rates flip, ``armed = 0``
 cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the swap:
                         code 13 (the checks and the target used the old length)
 sync lost               no swap without ``sync_ok``: the target's ``cc_pulse`` without it is code
-                        14; ``sync_ok`` rising while armed re-checks the lead (as a jump)
+                        14; a new cycle origin when sync returns is a jump (re-check)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
 done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
                         (now the shadow) unlocks; DONE and COMMIT_DONE

@@ -122,8 +122,6 @@ module km_host_commit
   logic                            cc_len_diff_q;
   logic                            cc_len_err;  // found while the image is read or checked
   logic                            fail_cclen;  // found in the arm step or while armed
-  logic                            prev_sync_ok_q;
-  logic                            sync_back;  // sync_ok rising
   logic                            target_pulse;  // the armed target's cycle starts
   logic                            sync_miss;  // ... without sync: no swap
   km_commit_code_e                 late_code;
@@ -431,10 +429,9 @@ module km_host_commit
   // the commit. Registered compare; a change in the swap cycle itself is too late to matter.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmt_ic_dur_q   <= '0;
-      cmt_cc_log2_q  <= '0;
-      cc_len_diff_q  <= 1'b0;
-      prev_sync_ok_q <= 1'b0;
+      cmt_ic_dur_q  <= '0;
+      cmt_cc_log2_q <= '0;
+      cc_len_diff_q <= 1'b0;
     end else begin
       if (start) begin
         cmt_ic_dur_q  <= regs_i.ic_dur;
@@ -442,15 +439,13 @@ module km_host_commit
       end
       cc_len_diff_q  <= !start && (state_q != ST_IDLE) && (state_q != ST_TRANS) &&
           ((regs_i.ic_dur != cmt_ic_dur_q) || (regs_i.cc_log2 != cmt_cc_log2_q));
-      prev_sync_ok_q <= time_i.sync_ok;
     end
   end
 
   assign cc_len_err = cc_len_diff_q && (reading || state_q == ST_DRAIN);
   assign fail_cclen = cc_len_diff_q && !swap_hit && (state_q == ST_ARM || state_q == ST_ARMED);
-  // Without sync the cycle number may not be the network's: the swap waits for sync, a target
-  // reached without it fails, and sync coming back re-checks the lead (as a cycle jump does).
-  assign sync_back  = !prev_sync_ok_q && time_i.sync_ok;
+  // Without sync the cycle number may not be the network's: the target reached without it fails;
+  // a new cycle origin when sync returns is a jump and re-checks the lead.
 
   km_host_imgchk u_imgchk (
       .clk         (clk),
@@ -542,7 +537,7 @@ module km_host_commit
 
   // ---------------------------------------------------------------- arm, swap, transition
   // A COMMIT_CYCLE write or a cycle jump while armed re-checks the lead [S4].
-  assign recheck_due = state_q == ST_ARMED && (regs_i.commit_cycle_we || cc_jump || sync_back);
+  assign recheck_due = state_q == ST_ARMED && (regs_i.commit_cycle_we || cc_jump);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) recheck_q <= 1'b0;
