@@ -102,6 +102,9 @@ Weaknesses
   exactly its 8-cycle bound under full load (tb_stats_load), with no margin.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
+* ``km_buf_txq`` synthesized alone in the flight configuration (before placement): the RC/BE
+  queue-link RAM's write data drives its 32 macros unbuffered and misses 2 ns by 894 ps; the
+  layout's buffering is expected to fix it, not checked.
 * Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.

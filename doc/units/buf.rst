@@ -253,7 +253,11 @@ Settle engine, one settle in flight; a triggered settle goes before the pass's n
           (lock v) every ch  the rows   (slots)         frame    RC frame channel, unlock v
 
 DECIDE, APP and ACT are one registered step each (frames; copies and their ring slots; actions
-and refcount deltas), so no decision path spans more than one of them.
+and refcount deltas), so no decision path spans more than one of them. Timed alone in the
+flight configuration (Yosys and OpenROAD, ASAP7 slow corner, before placement, ports budgeted
+20 % of the 2 ns period): km_buf_settle +823 ps worst (a ``pop_hold`` output), every decision
+register above +1 ns; km_buf_txq's ring write with the ``ref_limit`` room +746 ps. The whole
+flight design was not synthesized.
 
 Ports: txq ``stl`` request (probe, or write with an action per ring slot: keep, keep and set
 moved, remove with a release, remove with a counted release, remove without release; up to two
