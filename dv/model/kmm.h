@@ -183,6 +183,7 @@ typedef struct {
   kmm_ring_t ring[KMM_MAX_CH][KMM_MAX_VL];
   uint64_t rc_elig[KMM_MAX_VL];
   int rc_elig_valid[KMM_MAX_VL];
+  uint32_t rc_bag[KMM_MAX_VL];      /* BAG the eligibility was paced with */
   uint64_t rc_jitter_max;           /* latest-start bound after eligibility */
   uint64_t stage_done_until[KMM_MAX_CH];  /* dispatch times up to this have been staged */
   uint64_t tt_from;                 /* no dispatch before this (enable time + margin) */
@@ -210,6 +211,8 @@ typedef struct {
   uint32_t transition;
   kmm_cfg_t *pend_cfg, *old_cfg;
   int rebound;                      /* the pending commit's moved TT VLs are rebound */
+  uint8_t rebound_vl[KMM_MAX_VL];   /* per VL: rebound at its first new-bank staging */
+  kmm_ring_t *snap;                 /* per channel and VL: rings before the early rebind */
   /* loss of sync: dispatches staged at or after tt_stop_at and before tt_resume_at are
    * skipped (TT staging only in SYNC/STABLE); 0 none */
   uint64_t tt_stop_at, tt_resume_at;
@@ -251,6 +254,8 @@ void kmm_es_free(kmm_es_t *es);
 /* commit: next's tables and rates from the start of communication cycle cc */
 void kmm_es_commit(kmm_es_t *es, const kmm_cfg_t *next, int64_t cc);
 void kmm_es_commit_apply(kmm_es_t *es, uint64_t now);
+/* the pending commit's target moved or its re-check failed: undo the early rebinds */
+void kmm_es_commit_undo(kmm_es_t *es);
 const kmm_cfg_t *kmm_es_cfg_for_cc(const kmm_es_t *es, int64_t cc);
 
 /* PCF layout and synchronization arithmetic */

@@ -145,6 +145,8 @@ void kmm_es_init(kmm_es_t *es, const kmm_cfg_t *cfg) {
 }
 
 void kmm_es_free(kmm_es_t *es) {
+  free(es->snap);
+  es->snap = NULL;
   for (int ch = 0; ch < KMM_MAX_CH; ch++) {
     txq_clear(&es->tt_exp[ch]);
     txq_clear(&es->be_exp[ch]);
@@ -182,6 +184,7 @@ void kmm_es_commit(kmm_es_t *es, const kmm_cfg_t *next, int64_t cc) {
   es->pend_cc = cc;
   es->pend = 1;
   es->rebound = 0;
+  memset(es->rebound_vl, 0, sizeof(es->rebound_vl));
 }
 
 const kmm_cfg_t *kmm_es_cfg_for_cc(const kmm_es_t *es, int64_t cc) {
@@ -220,14 +223,27 @@ static void ring_insert(kmm_ring_t *r, uint64_t id, uint64_t t_adm, int qmask,
 
 static kmm_txexp_t *new_txexp(int cls, int vl, int ch, int sn, uint64_t id, const kmm_frame_t *f);
 
+/* RC eligibility: previous eligibility + BAG, or at arrival when the pacing state was computed
+ * with another BAG (a commit changed it: the shaper restarts the VL). */
+static uint64_t rc_pace(kmm_es_t *es, int v, uint32_t bag, uint64_t t) {
+  uint64_t elig = t;
+  if (es->rc_elig_valid[v] && es->rc_bag[v] == bag && es->rc_elig[v] + bag > elig)
+    elig = es->rc_elig[v] + bag;
+  es->rc_elig[v] = elig;
+  es->rc_elig_valid[v] = 1;
+  es->rc_bag[v] = bag;
+  return elig;
+}
+
 /* A TT VL whose class or channel mask the new bank changes: a frame not yet started on any
  * channel is rebound to the new class and mask (TT: the new mask's rings; RC: released under
  * the new priority and mask at the boundary); leftover copies of a frame already started on
  * some channel are flushed and counted. Runs before the new bank first stages. */
 static void rebind_moved(kmm_es_t *es, const kmm_cfg_t *old, const kmm_cfg_t *nw,
-                         uint64_t boundary) {
+                         uint64_t boundary, int only_vl) {
   int all = ch_mask_all(es) & es->cfg.ch_en;
   for (int v = 0; v < old->num_vl; v++) {
+    if (only_vl >= 0 && v != only_vl) continue;
     const kmm_vl_t *a = &old->vl[v], *b = &nw->vl[v];
     if (!a->valid || a->cls != KMM_CLS_TT) continue;
     int new_mask = b->mask & all;
@@ -257,9 +273,16 @@ static void rebind_moved(kmm_es_t *es, const kmm_cfg_t *old, const kmm_cfg_t *nw
     }
     for (int j = 0; j < n; j++) {
       int started = (fr[j].qmask & ~fr[j].held) != 0;
+      int new_tt = b->valid && b->tx_en && b->cls == KMM_CLS_TT;
       if (started || !b->valid || !b->tx_en || (b->cls != KMM_CLS_TT && b->cls != KMM_CLS_RC)) {
-        for (int ch = 0; ch < es->cfg.num_ch; ch++)
-          if (fr[j].held >> ch & 1) es->pc[ch][KMM_PC_TT_FLUSH]++;
+        // a started frame keeps its copies on channels the new bank still sends it on
+        for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+          if (!(fr[j].held >> ch & 1)) continue;
+          if (started && new_tt && (new_mask >> ch & 1))
+            ring_insert(&es->ring[ch][v], fr[j].id, fr[j].t_adm, fr[j].qmask, &fr[j].f);
+          else
+            es->pc[ch][KMM_PC_TT_FLUSH]++;
+        }
         continue;
       }
       if (b->cls == KMM_CLS_TT) {
@@ -275,10 +298,7 @@ static void rebind_moved(kmm_es_t *es, const kmm_cfg_t *old, const kmm_cfg_t *nw
           ring_insert(&es->ring[ch][v], fr[j].id, fr[j].t_adm, q, &fr[j].f);
         }
       } else {
-        uint64_t elig = boundary;
-        if (es->rc_elig_valid[v] && es->rc_elig[v] + b->bag > elig) elig = es->rc_elig[v] + b->bag;
-        es->rc_elig[v] = elig;
-        es->rc_elig_valid[v] = 1;
+        uint64_t elig = rc_pace(es, v, b->bag, boundary);
         int sn = fr[j].f.b[fr[j].f.len - 5];
         for (int ch = 0; ch < es->cfg.num_ch; ch++) {
           if (!(new_mask >> ch & 1)) continue;
@@ -301,7 +321,8 @@ void kmm_es_commit_apply(kmm_es_t *es, uint64_t now) {
   if (!es->pend || !es->cc_known) return;
   uint64_t start = kmm_cc_start(es, es->pend_cc);
   if (now < start) return;
-  if (!es->rebound) rebind_moved(es, &es->cfg, es->pend_cfg, start);
+  // every VL settles at the boundary, those rebound early again for frames admitted since
+  rebind_moved(es, &es->cfg, es->pend_cfg, start, -1);
   es->rebound = 0;
   if (!es->old_cfg) es->old_cfg = (kmm_cfg_t *)malloc(sizeof(kmm_cfg_t));
   *es->old_cfg = es->cfg;
@@ -324,6 +345,38 @@ void kmm_es_commit_apply(kmm_es_t *es, uint64_t now) {
       es->pc[ch][KMM_PC_TT_FLUSH] += (uint64_t)r->n;
       r->n = 0;
     }
+}
+
+static int ring_has(const kmm_ring_t *r, uint64_t id) {
+  for (int k = 0; k < r->n; k++)
+    if (r->id[k] == id) return 1;
+  return 0;
+}
+
+/* Back to the rings as they were before each early rebind: a copy stays where it still is, or,
+ * on a channel the new bank drops, while the frame was not staged anywhere since (a staged
+ * frame has started). Frames the rebind released as RC are not taken back. */
+void kmm_es_commit_undo(kmm_es_t *es) {
+  if (!es->pend || !es->rebound) return;
+  for (int v = 0; v < es->cfg.num_vl; v++) {
+    if (!es->rebound_vl[v]) continue;
+    int new_mask = es->pend_cfg->vl[v].mask, old_mask = es->cfg.vl[v].mask;
+    kmm_ring_t now[KMM_MAX_CH];
+    for (int ch = 0; ch < es->cfg.num_ch; ch++) now[ch] = es->ring[ch][v];
+    for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+      const kmm_ring_t *was = &es->snap[ch * KMM_MAX_VL + v];
+      kmm_ring_t *r = &es->ring[ch][v];
+      r->n = 0;
+      for (int k = 0; k < was->n; k++) {
+        int any = 0;
+        for (int j = 0; j < es->cfg.num_ch; j++) any |= ring_has(&now[j], was->id[k]);
+        if (ring_has(&now[ch], was->id[k]) || (!(new_mask >> ch & 1) && any))
+          ring_insert(r, was->id[k], was->t_adm[k], was->qmask[k] & old_mask, &was->f[k]);
+      }
+    }
+    es->rebound_vl[v] = 0;
+  }
+  es->rebound = 0;
 }
 
 uint64_t kmm_cc_dur(const kmm_es_t *es) { return (uint64_t)es->cfg.ic_dur << es->cfg.cc_log2; }
@@ -374,8 +427,13 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
           stop = 1;
           break;
         }
-        if (es->pend && n >= es->pend_cc && !es->rebound) {
-          rebind_moved(es, &es->cfg, es->pend_cfg, kmm_cc_start(es, es->pend_cc));
+        int svl = tc->disp[ch][i].vl;
+        if (es->pend && n >= es->pend_cc && !es->rebound_vl[svl]) {
+          // a VL settles at its first new-bank staging, before the boundary
+          if (!es->snap) es->snap = (kmm_ring_t *)malloc(sizeof(kmm_ring_t) * KMM_MAX_CH * KMM_MAX_VL);
+          for (int k = 0; k < c->num_ch; k++) es->snap[k * KMM_MAX_VL + svl] = es->ring[k][svl];
+          rebind_moved(es, &es->cfg, es->pend_cfg, kmm_cc_start(es, es->pend_cc), svl);
+          es->rebound_vl[svl] = 1;
           es->rebound = 1;
         }
         if (es->tt_stop_at && d - c->lead >= es->tt_stop_at &&
@@ -460,10 +518,7 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
   int sn = cls == KMM_CLS_BE ? -1 : f.b[f.len - 5];
   if (cls == KMM_CLS_RC) {
     const kmm_vl_t *e = &c->vl[vl];
-    uint64_t elig = t;
-    if (es->rc_elig_valid[vl] && es->rc_elig[vl] + e->bag > elig) elig = es->rc_elig[vl] + e->bag;
-    es->rc_elig[vl] = elig;
-    es->rc_elig_valid[vl] = 1;
+    uint64_t elig = rc_pace(es, vl, e->bag, t);
     for (int ch = 0; ch < c->num_ch; ch++) {
       if (!(mask >> ch & 1)) continue;
       kmm_txexp_t *x = new_txexp(cls, vl, ch, sn, id, &f);
@@ -473,7 +528,7 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
     }
   } else if (cls == KMM_CLS_TT) {
     // after the pending commit's rebind a moved VL binds to its new mask
-    if (es->pend && es->rebound && es->pend_cfg->vl[vl].cls == KMM_CLS_TT)
+    if (es->pend && es->rebound_vl[vl] && es->pend_cfg->vl[vl].cls == KMM_CLS_TT)
       mask = es->pend_cfg->vl[vl].mask & ch_mask_all(es) & c->ch_en;
     int q = 0;
     for (int ch = 0; ch < c->num_ch; ch++)

@@ -54,7 +54,8 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE };  /* WIN: too many windows */
+       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL };  /* WIN: too many windows; MOVEFAIL: armed, then
+                                                    a COMMIT_CYCLE write fails the re-check */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -67,6 +68,9 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   double arm_check_at;              /* recheck: ARMED read before the jump */
   int arm_checked;
   int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
+  int status_bad;                   /* COMMIT_STATUS or RATE_ACTIVE not as expected */
+  uint64_t move_rel;                /* move: COMMIT_CYCLE rewritten at t0 + this while armed */
+  int move_cycle_rel, moved;
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -282,6 +286,11 @@ void tb_sc_tick(int cc_valid, unsigned cc_num, long long cc_start, int ic_valid,
 void tb_sc_final(void);
 void tb_poll_tick(void);            /* counter reads while traffic runs */
 void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
+/* commits on their named cycle and line load (km_tb_cmtload.c) */
+int tb_cmtload_opt(const char *name, uint64_t v);
+void tb_cmtload_line(int ch, int rate, const kmm_frame_t *f, double sof, int err);
+void tb_cmtload_tt(int ch, int vl, uint64_t dispatch);
+void tb_cmtload_final(void);
 
 #ifdef __cplusplus
 }

@@ -200,7 +200,15 @@ int tb_load_case(const char *path) {
       if (!strcmp(d, "recheck")) m->kind = TB_COMMIT_RECHECK;  // late on a cycle jump while armed
       if (!strcmp(d, "nocycle")) m->kind = TB_COMMIT_NOCYCLE;  // no cycle origin yet
       unsigned long long check_rel = 0;
-      if (sscanf(line, "%*s %*s %*s %*s %*s %llu", &check_rel) == 1) m->check_rel = check_rel;
+      if (!strcmp(d, "movefail")) m->kind = TB_COMMIT_MOVEFAIL;
+      if (!strcmp(d, "move") || !strcmp(d, "movefail")) {
+        // 'move <t> <cycle>': COMMIT_CYCLE rewritten while armed (movefail: too near)
+        if (sscanf(line, "%*s %*s %*s %*s %*s %llu %d", &check_rel, &m->move_cycle_rel) != 2)
+          tb_error("case line %d: commit move needs a time and a cycle", lineno);
+        m->move_rel = check_rel;
+      } else if (sscanf(line, "%*s %*s %*s %*s %*s %llu", &check_rel) == 1) {
+        m->check_rel = check_rel;
+      }
       // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
       if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
@@ -364,6 +372,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
       else if (tb_pcfchk_opt(a, v)) {
       } else if (tb_order_opt(a, v)) {
+      } else if (tb_cmtload_opt(a, v)) {
       } else if (tb_phy_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;
       else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;

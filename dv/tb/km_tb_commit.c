@@ -102,7 +102,7 @@ static void issue(int idx) {
   tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
   tb_wb_write(KM_COMMIT, KM_COMMIT_START);
   m->issued = 1;
-  if (m->kind == TB_COMMIT_OK) {
+  if (m->kind == TB_COMMIT_OK || m->kind == TB_COMMIT_MOVEFAIL) {
     kmm_es_commit(&tb.es, b, m->target);
     cm->active_bank ^= 1;
     m->exp_rate = rate_word(b);
@@ -122,6 +122,7 @@ static void issue(int idx) {
          : m->kind == TB_COMMIT_WIN     ? "too many windows"
          : m->kind == TB_COMMIT_RECHECK ? "late on a cycle jump"
          : m->kind == TB_COMMIT_NOCYCLE ? "no cycle origin"
+         : m->kind == TB_COMMIT_MOVEFAIL ? "moved too near"
                                         : "bad CRC",
          tb.now_dut, crc);
 }
@@ -140,6 +141,26 @@ void tb_commit_poll(void) {
   for (int i = 0; i < cm->ncommit; i++) {
     tb_commit_t *m = &cm->commit[i];
     if (!m->issued && (double)(tb.t0 + m->t_rel) <= tb.now_dut) issue(i);
+    if (m->issued && m->move_rel && !m->moved && (double)(tb.t0 + m->move_rel) <= tb.now_dut) {
+      // a later target that passes the re-check: the model's pending swap moves with it; a
+      // near one fails it and nothing switches. Either way what settled early is undone.
+      m->moved = 1;
+      m->target = kmm_cc_index(&tb.es, tb.t0) + m->move_cycle_rel;
+      tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
+      kmm_es_commit_undo(&tb.es);
+      if (m->kind == TB_COMMIT_MOVEFAIL) {
+        tb.es.pend = 0;
+        cm->active_bank ^= 1;
+        m->exp_active = cm->active_bank;
+        m->exp_rate = rate_word(&tb.es.cfg);
+        m->check_at = tb.now_dut + TB_FAIL_CHECK_NS;
+      } else {
+        if (tb.es.pend) tb.es.pend_cc = m->target;
+        m->check_at =
+            (double)(kmm_cc_start(&tb.es, m->target) + tb.es.transition) + TB_DONE_CHECK_NS;
+      }
+      printf("tb: commit %d moved to cycle %lld at %.0f ns\n", i, (long long)m->target, tb.now_dut);
+    }
     if (m->issued && m->arm_check_at > 0.0 && !m->arm_checked && tb.now_dut >= m->arm_check_at) {
       m->arm_checked = 1;
       tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 1);
@@ -161,8 +182,10 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   const tb_commit_t *m = &cm->commit[t->a];
   if (t->kind == TB_RD_RATE_ACTIVE) {
     uint32_t mask = (1u << (2 * tb.cfg.num_ch)) - 1;
-    if ((data & mask) != m->exp_rate)
+    if ((data & mask) != m->exp_rate) {
       tb_error("commit %d: RATE_ACTIVE 0x%x, expected 0x%x", t->a, data & mask, m->exp_rate);
+      cm->commit[t->a].status_bad = 1;
+    }
     return;
   }
   uint32_t code = (data & KM_COMMIT_STATUS_CODE_MASK) >> KM_COMMIT_STATUS_CODE_SHIFT;
@@ -181,8 +204,10 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
     printf("tb: commit %d: COMMIT_STATUS 0x%08x (code %u) at %.0f ns\n", t->a, data, code,
            tb.now_dut);
   if (m->kind == TB_COMMIT_OK) {
-    if (!(data & KM_COMMIT_STATUS_DONE) || (data & KM_COMMIT_STATUS_FAILED) || busy ||
-        active != m->exp_active)
+    int good = (data & KM_COMMIT_STATUS_DONE) && !(data & KM_COMMIT_STATUS_FAILED) && !busy &&
+               active == m->exp_active;
+    if (!good) cm->commit[t->a].status_bad = 1;
+    if (!good)
       tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u), expected DONE, "
                "unlocked, bank %d active",
                t->a, (long long)m->target, data, code, m->exp_active);
@@ -198,6 +223,7 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   } else {
     uint32_t want = m->kind == TB_COMMIT_LATE      ? KM_COMMIT_LATE
                     : m->kind == TB_COMMIT_RECHECK ? KM_COMMIT_RECHECK
+                    : m->kind == TB_COMMIT_MOVEFAIL ? KM_COMMIT_RECHECK
                     : m->kind == TB_COMMIT_NOCYCLE ? KM_COMMIT_NO_CYCLE
                                                    : KM_COMMIT_CRC_BAD;
     if (!(data & KM_COMMIT_STATUS_FAILED) || code != want || busy || active != m->exp_active)
@@ -258,6 +284,7 @@ static int cmp_perm(const void *a, const void *b) {
  * model's list and the rest must follow it. */
 void tb_commit_final(void) {
   tb_commit_state_t *cm = &tb.cm;
+  tb_cmtload_final();
   for (int i = 0; i < cm->ncommit; i++)
     if (!cm->commit[i].checked) tb_error("commit %d was never checked (run too short)", i);
   if (!cm->perm_log_check) return;

@@ -49,6 +49,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   kmm_es_t *es = &tb.es;
   const kmm_cfg_t *c = &es->cfg;
   if (tb.in_reset_grace) return;  // frames cut by a reset are not judged
+  tb_cmtload_line(ch, rate, f, sof, err);
   // a frame started at the old rate may end after a commit's swap
   int old_rate = es->old_valid && rate == es->old_cfg->rate[ch] && sof < (double)es->trans_until;
   if (rate != c->rate[ch] && !old_rate) {
@@ -57,7 +58,11 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   }
   if (err) {
     int preempt = 0;
-    for (int i = 0; i < c->disp_n[ch]; i++) preempt |= c->disp[ch][i].mode == KMM_TTM_PREEMPT;
+    // around a commit the cut may come from the next bank's first or the last bank's entries
+    const kmm_cfg_t *banks[3] = {c, es->pend ? es->pend_cfg : NULL, es->old_valid ? es->old_cfg : NULL};
+    for (int k = 0; k < 3; k++)
+      for (int i = 0; banks[k] && i < banks[k]->disp_n[ch]; i++)
+        preempt |= banks[k]->disp[ch][i].mode == KMM_TTM_PREEMPT;
     tb.tx_aborted[ch]++;
     es->pc[ch][KMM_PC_ABORT]++;
     if (!preempt) describe("aborted frame (/E/ or TX_ER) without preemption", ch, f, sof);
@@ -94,6 +99,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
       double d = sof - (double)e->t_min;
       if (tb.nmeas < TB_MAX_MEAS) tb.meas[tb.nmeas++] = d;
       tb_order_held(ch, KMM_CLS_TT, (double)e->t_min, sof, rate);
+      tb_cmtload_tt(ch, idx, e->t_min);
       if (!tb_txchk_tt_shuffle_ok(ch, idx, e->t_min, d, rate) && fabs(d) > tb.tol_tt[rate]) {
         char what[96];
         snprintf(what, sizeof(what), "TT start of frame %.1f ns from its dispatch time %llu", d,

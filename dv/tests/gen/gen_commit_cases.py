@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+"""Writes the directed commit cases (TT pops at the swap, a target moved or refused within LEAD
+after a settle) in dv/tests/cases with scapy; helpers and record format as gen_cases.py."""
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+from gen_cases import Case, common_regs, vl_host_frame  # noqa: E402
+
+GEN = "dv/tests/gen/gen_commit_cases.py"
+CC = 20000
+LEAD = 2000
+
+
+def new_case(name, title):
+    c = Case(name, title)
+    c.lines[1] = f"# written by {GEN}; do not edit"
+    return c
+
+
+def commit_regs(c):
+    common_regs(c, ["10G", "10G"], ic_dur=CC)
+    c.reg("commit_lead", 18000)
+    c.reg("transition", 6000)
+    c.opt("bp_tx", 10)
+
+
+def gen_swap_pop():
+    """VL 5 changes channel at every commit; its first new dispatch is LEAD + d after the
+    boundary, d from -10 to +30 ns, so it is staged in the cycles around the swap. The frame
+    written after its last old dispatch must leave at that first new dispatch."""
+    rng = random.Random(71)
+    c = new_case("commit_swap_pop", "TT VL moved between channels, first new dispatch staged "
+                 "at the swap")
+    commit_regs(c)
+    deltas = list(range(-10, 32, 2))
+    c.lines.append("# bank 0: VL 5 on ch0 at 10 us, VL 7 on both channels")
+    c.disp(0, 6000, 7)
+    c.disp(0, 10000, 5)
+    c.disp(1, 6000, 7)
+    c.vl(5, 0x0B05, "tt", mask=1, flags="tx")
+    c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    for k, d in enumerate(deltas):
+        ch = (k + 1) % 2      # bank 1 moves VL 5 to ch1, bank 2 back to ch0, ...
+        c.lines.append(f"bank {k + 1}")
+        c.disp(ch, LEAD + d, 5)
+        c.disp(0, 6000, 7)
+        c.disp(1, 6000, 7)
+        c.vl(5, 0x0B05, "tt", mask=1 << ch, flags="tx")
+        c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    c.lines.append("bank -")
+    first = 12
+    for k in range(len(deltas)):
+        cyc = first + 2 * k
+        c.lines.append(f"commit {cyc * CC + 9000} {k + 1} {cyc + 2} ok")
+    cycles = first + 2 * len(deltas) + 4
+    # written at 12 us of every cycle: after each bank's dispatch of VL 5 (at most 10 us), far
+    # from its staging
+    for x in range(1, cycles - 1):
+        c.host_frame("tt", 5, x * CC + 12000, vl_host_frame(0x0B05, rng.randrange(64, 300), rng))
+        c.host_frame("tt", 7, x * CC + 14000, vl_host_frame(0x0B07, rng.randrange(64, 300), rng))
+    c.opt("commit_min", len(deltas))
+    c.opt("max_cycles", (cycles * CC + 1000000) // 2)
+    c.write()
+
+
+def gen_lead_undo(name, move):
+    """VL 9 on ch0 at 500 ns in bank 0; bank 1 adds ch1 at 15 us. Its first new-bank pop (ch0,
+    1.5 us before the target) settles it: a copy is appended on ch1. 1 us before the target,
+    COMMIT_CYCLE is rewritten: two cycles later (move, the re-check passes) or to the target
+    itself (refused, 1 us < COMMIT_LEAD). Nothing of bank 1 may show before the swap that does
+    happen: no VL 9 frame on ch1 but at bank 1's own dispatches, none lost or sent twice."""
+    rng = random.Random(72 if move else 73)
+    kind = "move" if move else "movefail"
+    c = new_case(name, "Commit target " + ("moved to a later cycle" if move else "refused on "
+                 "the re-check") + " within LEAD after a settle")
+    commit_regs(c)
+    c.lines.append("# bank 0: VL 9 on ch0, VL 7 on both channels")
+    c.disp(0, 500, 9)
+    c.disp(0, 6000, 7)
+    c.disp(1, 6000, 7)
+    c.vl(9, 0x0B09, "tt", mask=1, flags="tx")
+    c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    c.lines.append("bank 1")
+    c.disp(0, 500, 9)
+    c.disp(0, 6000, 7)
+    c.disp(1, 6000, 7)
+    c.disp(1, 15000, 9)
+    c.vl(9, 0x0B09, "tt", mask=3, flags="tx")
+    c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    c.lines.append("bank -")
+    # three rounds: bank 1 armed for T, rewritten 1 us before T; then back to bank 0 by an
+    # ordinary commit (after a move) or bank 1 for real (after a refusal), and bank 0 again
+    first = 12
+    cyc = first
+    for _ in range(3):
+        target = cyc + 2
+        if move:
+            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} move {target * CC - 1000} "
+                           f"{target + 2}")
+            cyc = target + 2
+            c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
+            cyc += 2
+        else:
+            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} movefail {target * CC - 1000} "
+                           f"{target}")
+            cyc = target + 1
+            c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} ok")
+            cyc += 2
+            c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
+            cyc += 2
+    cycles = cyc + 4
+    # VL 9 at 10 us: after its ch0 staging (-1.5 us), well before ch1's (13 us) and the pops
+    # before a target, so no frame is admitted between a settle and the rewrite
+    for x in range(1, cycles - 1):
+        c.host_frame("tt", 9, x * CC + 10000, vl_host_frame(0x0B09, rng.randrange(64, 300), rng))
+        c.host_frame("tt", 7, x * CC + 3000, vl_host_frame(0x0B07, rng.randrange(64, 300), rng))
+    c.opt("max_cycles", (cycles * CC + 1000000) // 2)
+    c.write()
+
+
+def main():
+    gen_swap_pop()
+    gen_lead_undo("commit_move_lead", True)
+    gen_lead_undo("commit_recheck_lead", False)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
