@@ -817,3 +817,57 @@ copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
 its 16 jumps.
+
+Commit target under load; directed commit and host-interface tests
+-------------------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_commit_load.py`` (make fragment ``dv/tb/commit_load.mk``) and
+``dv/tests/gen/gen_commit_cases.py`` (``dv/tb/commit_cases.mk``); checks in
+``dv/tb/km_tb_cmtload.c`` and ``dv/tb/km_tb_early.c``.
+
+* Named cycle (``opt commit_min n``): a good commit counts when its COMMIT_STATUS and
+  RATE_ACTIVE read right after TRANSITION and the pins show a TT frame at a dispatch entry only
+  the new bank has, in the target cycle, and one at an entry only the old bank has, in the
+  cycle before. Fewer than n fails. Every TT and RC frame is matched byte for byte by the
+  scoreboard (loss, duplicate, truncation, channel, time).
+* Line load (``opt load_min p``, ``load_from``, ``load_to``): per channel, preamble + frame +
+  IFG of every frame started in the window (aborted ones included, also MEASURED without them)
+  over the window; below p % fails.
+* ``commit ... move <t> <cycle>``: COMMIT_CYCLE rewritten while armed; ``movefail``: rewritten
+  too near, refused with code 11. The model undoes the VLs it settled early (rings back as
+  before, a frame staged meanwhile stays staged) and moves or drops the pending swap.
+* ``opt wb_early 1``: ID reads and VL-table writes with read-back queued in the first cycle out
+  of reset; each must be answered once, with its own data.
+* Model: a VL settles at its own first new-bank staging (not the commit's first), every VL again
+  at the boundary (frames admitted since); a frame started under the old bank keeps its copies
+  on channels the new bank still sends it on; an RC VL whose BAG changes restarts its pacing;
+  a TT/RC host frame with a VL field of NUM_VL or more counts ``tx_vl_drop`` on channel 0.
+
+======================  ========  ===============================================================
+test                    config    what
+======================  ========  ===============================================================
+tb_commit_load          bench     58 commits one or two cycles apart (52 good, 5 of them moved to
+                                  the next cycle 6 us before the target, 3 late, 3 bad CRC), 15
+                                  random table sets: TT VL masks and classes (TT ↔ RC), dispatch
+                                  offsets near 0, near LEAD and near the cycle end, every mode;
+                                  ch1 through every ordered pair of rates (a commit leaving
+                                  100 Mbit/s armed 8 cycles ahead), ch0 10G/1G; a TT dispatch at
+                                  0-200 ns on every channel whose rate changes; TT, RC levels 0-3,
+                                  BE 1,514 bytes and 64-1,514 above line rate, reference limit 2,
+                                  host gaps 10 %; at least 50 on the named cycle, 90 % load
+tb_commit_load_flight   flight    the same on three channels, 24 commits 8 cycles apart (22
+                                  good, 2 moved, 1 late, 1 bad CRC); at least 20
+tb_commit_swap_pop      bench     VL 5 changes channel at each of 15 commits; its first new
+                                  dispatch at LEAD - 8 .. LEAD + 20 ns (staged in the cycles
+                                  around the swap); the frame written after its last old
+                                  dispatch must leave there
+tb_commit_move_lead     bench     VL 9 widened ch0 → both; 1 us before the target (after its
+                                  first new-bank pop settled it) COMMIT_CYCLE moves two cycles
+                                  on: no frame on ch1 before the real swap, none twice
+tb_commit_recheck_lead  bench     the same rewrite to the target itself (refused, code 11); the
+                                  next good commit must not send the stale copy
+tb_host_vl_range        bench     TT and RC host frames with VL fields 69, 134 (aliasing VLs 5
+                                  and 6) and 1023 beside good ones: ``tx_vl_drop`` on ch0, no VL
+                                  counter
+tb_wb_early             bench     ``opt wb_early`` then TT traffic
+======================  ========  ===============================================================

@@ -502,6 +502,7 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
   es->tx_verdicts[verdict]++;
   if (verdict != KMM_TX_OK) {
     if (vl >= 0 && vl < c->num_vl) es->vc[vl][KMM_VC_TX_DROP]++;
+    else if (vl >= c->num_vl) es->pc[0][KMM_PC_TX_VL_DROP]++;  // no VL to count it on
     if (cls == KMM_CLS_BE)  // a refused BE frame counts on each channel it asked for
       for (int ch = 0; ch < c->num_ch; ch++)
         if (channel >> ch & 1) es->pc[ch][KMM_PC_Q_DROP]++;

@@ -98,6 +98,10 @@ void km_tb_wb_done(int tag, int data, int err) {
     if (err && t->b) tb_error("WB write to 0x%05x answered ERR", (unsigned)t->a);
     return;
   }
+  if (t->kind == TB_RD_EARLY) {
+    tb_early_done(t, (uint32_t)data, err);
+    return;
+  }
   tb_wb_read_done(t, (uint32_t)data, err);
 }
 
@@ -318,8 +322,10 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
+      if (!rst_n) tb_early_issue_in_reset();  // opt wb_early 2: requests while reset is held
       if (rst_n && tb.rst_seen) {
         if (!tb.phase_cycle) tb.phase_cycle = core_cycle;
+        tb_early_issue();  // opt wb_early: accesses from the first cycle out of reset
         // table owners sweep their RAMs after reset and answer nothing until done (ERR on the
         // table bus): wait a few cycles per VL entry before the first access
         if (core_cycle - tb.phase_cycle > 64 + 4 * tb.cfg.num_vl) {
@@ -532,6 +538,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sb_final();
   tb_txchk_final();
   tb_commit_final();
+  tb_early_final();
   tb_pcfchk_final();
   tb_order_final();
   tb_phy_final();

@@ -46,7 +46,7 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_EARLY };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -291,6 +291,12 @@ int tb_cmtload_opt(const char *name, uint64_t v);
 void tb_cmtload_line(int ch, int rate, const kmm_frame_t *f, double sof, int err);
 void tb_cmtload_tt(int ch, int vl, uint64_t dispatch);
 void tb_cmtload_final(void);
+/* host accesses right after reset (km_tb_early.c) */
+int tb_early_opt(const char *name, uint64_t v);
+void tb_early_issue(void);
+void tb_early_issue_in_reset(void);  /* needs +wb_live_reset */
+void tb_early_done(const tb_wb_tag_t *t, uint32_t data, int err);
+void tb_early_final(void);
 
 #ifdef __cplusplus
 }

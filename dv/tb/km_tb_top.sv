@@ -199,9 +199,16 @@ module km_tb_top;
   );
 
   // ---------------------------------------------------------------- host side
+  // +wb_live_reset: the master runs through the block's reset once the reset has held 4 WB
+  // cycles (the slave's outputs are reset by then), so requests meet the reset
+  bit wb_live_reset;
+  int wb_rst_cycles = 0;
+  initial wb_live_reset = $test$plusargs("wb_live_reset");
+  always @(posedge clk_wb) wb_rst_cycles <= rst_n ? 0 : wb_rst_cycles + 1;
+
   km_tb_wb u_wb (
       .clk  (clk_wb),
-      .rst_n(rst_n),
+      .rst_n(rst_n || (wb_live_reset && wb_rst_cycles >= 4)),
       .cyc  (wb_cyc),
       .stb  (wb_stb),
       .we   (wb_we),

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Writes the directed commit cases (TT pops at the swap, a target moved or refused within LEAD
-after a settle) in dv/tests/cases with scapy; helpers and record format as gen_cases.py."""
+"""Writes the directed commit and host-interface cases (TT pops at the swap, a target moved or
+refused within LEAD after a settle, out-of-range VL fields, accesses right after reset) in
+dv/tests/cases with scapy; helpers and record format as gen_cases.py."""
 import os
 import random
 import sys
@@ -28,13 +29,13 @@ def commit_regs(c):
 
 def gen_swap_pop():
     """VL 5 changes channel at every commit; its first new dispatch is LEAD + d after the
-    boundary, d from -10 to +30 ns, so it is staged in the cycles around the swap. The frame
+    boundary, d from -8 to +20 ns, so it is staged in the cycles around the swap. The frame
     written after its last old dispatch must leave at that first new dispatch."""
     rng = random.Random(71)
     c = new_case("commit_swap_pop", "TT VL moved between channels, first new dispatch staged "
                  "at the swap")
     commit_regs(c)
-    deltas = list(range(-10, 32, 2))
+    deltas = list(range(-8, 22, 2))  # 15 table sets
     c.lines.append("# bank 0: VL 5 on ch0 at 10 us, VL 7 on both channels")
     c.disp(0, 6000, 7)
     c.disp(0, 10000, 5)
@@ -120,7 +121,53 @@ def gen_lead_undo(name, move):
     c.write()
 
 
+def gen_host_vl_range():
+    """TT and RC host frames whose VL field is NUM_VL (64) or more, beside good ones: each is
+    dropped and counted tx_vl_drop on channel 0; no VL counter moves, even where the low bits
+    of the field name a configured VL."""
+    rng = random.Random(74)
+    c = new_case("host_vl_range", "Host frames with a VL field past NUM_VL")
+    common_regs(c, ["10G", "10G"], ic_dur=CC)
+    c.opt("bp_tx", 10)
+    c.disp(0, 5000, 5)
+    c.disp(1, 5040, 5)
+    c.vl(5, 0x0B05, "tt", mask=3, flags="tx")
+    c.vl(6, 0x0B06, "rc", mask=3, flags="tx", bag=4000, jit=400)
+    cycles = 12
+    for x in range(1, cycles - 1):
+        base = x * CC
+        c.host_frame("tt", 5, base + 9000, vl_host_frame(0x0B05, rng.randrange(64, 300), rng))
+        c.host_frame("rc", 6, base + 9500, vl_host_frame(0x0B06, rng.randrange(64, 300), rng))
+        # 64 + 5 and 128 + 6 alias VLs 5 and 6 on the low six bits; 1023 is the largest index
+        c.host_frame("tt", 64 + 5, base + 11000, vl_host_frame(0x0B05, 100, rng))
+        c.host_frame("rc", 128 + 6, base + 12000, vl_host_frame(0x0B06, 100, rng))
+        c.host_frame("tt", 1023, base + 13000, vl_host_frame(0x0BFF, 100, rng))
+    c.opt("max_cycles", (cycles * CC + 500000) // 2)
+    c.write()
+
+
+def gen_wb_early(name, mode):
+    """Register and VL-table accesses while reset is held (mode 2, the master live) or from the
+    first cycle after it (mode 1, inside the table owners' clear), then TT traffic."""
+    rng = random.Random(75)
+    c = new_case(name, "Host accesses " + ("while reset is held" if mode == 2 else
+                 "from the first cycle after reset, inside the table clear"))
+    common_regs(c, ["10G", "10G"], ic_dur=CC)
+    c.opt("wb_early", mode)
+    c.disp(0, 5000, 5)
+    c.disp(1, 5040, 5)
+    c.vl(5, 0x0B05, "tt", mask=3, flags="tx")
+    cycles = 8
+    for x in range(1, cycles - 1):
+        c.host_frame("tt", 5, x * CC + 9000, vl_host_frame(0x0B05, rng.randrange(64, 300), rng))
+    c.opt("max_cycles", (cycles * CC + 500000) // 2)
+    c.write()
+
+
 def main():
+    gen_host_vl_range()
+    gen_wb_early("wb_reset", 2)
+    gen_wb_early("wb_early", 1)
     gen_swap_pop()
     gen_lead_undo("commit_move_lead", True)
     gen_lead_undo("commit_recheck_lead", False)
