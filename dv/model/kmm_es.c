@@ -223,6 +223,14 @@ static void ring_insert(kmm_ring_t *r, uint64_t id, uint64_t t_adm, int qmask,
 
 static kmm_txexp_t *new_txexp(int cls, int vl, int ch, int sn, uint64_t id, const kmm_frame_t *f);
 
+/* TT frames of channel ch held against its reference limit: in a ring or staged and not yet
+ * sent (a frame is released once sent). */
+static int tt_room(const kmm_es_t *es, int ch) {
+  int n = es->tt_exp[ch].n;
+  for (int v = 0; v < es->cfg.num_vl; v++) n += es->ring[ch][v].n;
+  return n < es->cfg.ref_limit[ch][KMM_CLS_TT];
+}
+
 /* RC eligibility: previous eligibility + BAG, or at arrival when the pacing state was computed
  * with another BAG (a commit changed it: the shaper restarts the VL). */
 static uint64_t rc_pace(kmm_es_t *es, int v, uint32_t bag, uint64_t t) {
@@ -286,9 +294,13 @@ static void rebind_moved(kmm_es_t *es, const kmm_cfg_t *old, const kmm_cfg_t *nw
         continue;
       }
       if (b->cls == KMM_CLS_TT) {
+        // an added copy (a channel the frame was not bound to) is held to the ring and the
+        // reference limit; a copy already there stays
         int q = 0;
         for (int ch = 0; ch < es->cfg.num_ch; ch++)
-          if ((new_mask >> ch & 1) && es->ring[ch][v].n < KMM_TT_RING) q |= 1 << ch;
+          if ((new_mask >> ch & 1) &&
+              ((fr[j].held >> ch & 1) || (es->ring[ch][v].n < KMM_TT_RING && tt_room(es, ch))))
+            q |= 1 << ch;
         for (int ch = 0; ch < es->cfg.num_ch; ch++) {
           if (!(new_mask >> ch & 1)) continue;
           if (!(q >> ch & 1)) {
@@ -533,7 +545,7 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
       mask = es->pend_cfg->vl[vl].mask & ch_mask_all(es) & c->ch_en;
     int q = 0;
     for (int ch = 0; ch < c->num_ch; ch++)
-      if ((mask >> ch & 1) && es->ring[ch][vl].n < KMM_TT_RING) q |= 1 << ch;
+      if ((mask >> ch & 1) && es->ring[ch][vl].n < KMM_TT_RING && tt_room(es, ch)) q |= 1 << ch;
     for (int ch = 0; ch < c->num_ch; ch++) {
       if (!(mask >> ch & 1)) continue;
       kmm_ring_t *r = &es->ring[ch][vl];

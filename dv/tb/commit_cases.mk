@@ -1,8 +1,9 @@
 # Directed commit and host-interface tests (cases from dv/tests/gen/gen_commit_cases.py): a TT
 # VL's first new dispatch staged at the swap; a target moved or refused within LEAD after a
-# settle; host frames with a VL field past NUM_VL; host accesses during and right after reset.
-TESTS += tb_commit_swap_pop tb_commit_move_lead tb_commit_recheck_lead tb_host_vl_range tb_wb_reset \
-  tb_wb_early_flight
+# settle; copies added at a commit over the TT reference limit; host frames with a VL field
+# past NUM_VL; host accesses during and right after reset.
+TESTS += tb_commit_swap_pop tb_commit_move_lead tb_commit_recheck_lead tb_commit_ref_limit \
+  tb_host_vl_range tb_wb_reset tb_wb_early_flight
 
 run_tb_commit_swap_pop:
 	$(call tb_run,tb_commit_swap_pop,$(TB_BENCH),commit_swap_pop.txt,+seed=71)
@@ -23,3 +24,6 @@ run_tb_wb_reset:
 # flight: the VL-table clear after reset (1,024 cycles) outlasts the table-bus timeout
 run_tb_wb_early_flight:
 	$(call tb_run,tb_wb_early_flight,$(TB_FLIGHT),wb_early.txt,+seed=76)
+
+run_tb_commit_ref_limit:
+	$(call tb_run,tb_commit_ref_limit,$(TB_BENCH),commit_ref_limit.txt,+seed=77)

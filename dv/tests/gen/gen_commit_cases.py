@@ -164,7 +164,47 @@ def gen_wb_early(name, mode):
     c.write()
 
 
+def gen_ref_limit():
+    """VL 9 widens ch0 -> both at each commit to bank 1; its frame written after its last old
+    dispatch is settled by its first new pop (ch0, 1.5 us before the target), which adds a copy
+    on ch1. There VL 7 and VL 8 hold two staged frames (19.0 and 19.4 us) against a TT
+    reference limit of 2: the copy is refused and counted q_drop; the frame leaves on ch0
+    only. Back to bank 0 two cycles later; four rounds."""
+    rng = random.Random(77)
+    c = new_case("commit_ref_limit", "Copies added at a commit refused at the TT reference limit")
+    commit_regs(c)
+    c.reg("ref_limit_tt1", 2)
+    for bank in (0, 1):
+        c.lines.append("# bank 0: VL 9 on ch0" if bank == 0 else "bank 1")
+        c.disp(0, 500, 9)
+        if bank:
+            c.disp(1, 15000, 9)
+        c.disp(1, 19000, 7)
+        c.disp(1, 19400, 8)
+        c.vl(9, 0x0B09, "tt", mask=3 if bank else 1, flags="tx")
+        c.vl(7, 0x0B07, "tt", mask=2, flags="tx")
+        c.vl(8, 0x0B08, "tt", mask=2, flags="tx")
+    c.lines.append("bank -")
+    first = 12
+    cyc = first
+    for _ in range(4):
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} ok")
+        c.lines.append(f"commit {(cyc + 2) * CC + 9000} 0 {cyc + 4} ok")
+        cyc += 4
+    cycles = cyc + 4
+    for x in range(1, cycles - 1):
+        base = x * CC
+        # VL 9 after its ch0 staging (-1.5 us), before ch1's (13 us) and the ch1 frames below
+        c.host_frame("tt", 9, base + 10000, vl_host_frame(0x0B09, rng.randrange(64, 200), rng))
+        # VL 7 and 8 after VL 9 has left on ch1 (15 us), staged at 17.0 and 17.4 us
+        c.host_frame("tt", 7, base + 16000, vl_host_frame(0x0B07, rng.randrange(64, 200), rng))
+        c.host_frame("tt", 8, base + 16300, vl_host_frame(0x0B08, rng.randrange(64, 200), rng))
+    c.opt("max_cycles", (cycles * CC + 1000000) // 2)
+    c.write()
+
+
 def main():
+    gen_ref_limit()
     gen_host_vl_range()
     gen_wb_early("wb_reset", 2)
     gen_wb_early("wb_early", 1)
