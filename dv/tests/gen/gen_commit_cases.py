@@ -156,10 +156,10 @@ def gen_wb_early(name, mode):
     c.opt("wb_early", mode)
     c.disp(0, 5000, 5)
     c.disp(1, 5040, 5)
-    c.vl(5, 0x0B05, "tt", mask=3, flags="tx")
+    c.vl(5, 0x0C05, "tt", mask=3, flags="tx")
     cycles = 8
     for x in range(1, cycles - 1):
-        c.host_frame("tt", 5, x * CC + 9000, vl_host_frame(0x0B05, rng.randrange(64, 300), rng))
+        c.host_frame("tt", 5, x * CC + 9000, vl_host_frame(0x0C05, rng.randrange(64, 300), rng))
     c.opt("max_cycles", (cycles * CC + 500000) // 2)
     c.write()
 
