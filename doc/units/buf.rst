@@ -215,7 +215,9 @@ moved                 ―                                     release without co
                                                             channels not in N's mask
 unstarted, N TT       append a copy on every channel of     as before, then release without count
                       N's mask not in the bound mask; if    the copies on channels not in N's
-                      one is appended, set moved on all     mask
+                      N's mask differs from the bound       mask
+                      mask, set moved on all (the frame is
+                      N's from its first N staging)
 unstarted, N RC       ―                                     remove every copy; one RC descriptor
                                                             (N's level, mask & ch_en) to the
                                                             shaper

@@ -300,22 +300,33 @@ module km_buf_settle
   logic         [    NE-1:0]              add_first;
   logic         [    NE-1:0]              rc_first;
 
+  // before the swap an unstarted frame whose mask the new bank changes belongs to it from its
+  // first new-bank staging: marked moved, so old-bank pops leave it and the swap drops the
+  // copies the new bank does not send without a flush count
+  logic         [    NE-1:0]              rebind;
+  always_comb begin
+    for (int e = 0; e < NE; e++) begin
+      rebind[e] = !st_post_q && !st_undo_q && primary_q[e] && !moved_q[e] && unstarted_q[e] &&
+          n_tt_q && (ent[e].mask != n_mask_q);
+    end
+  end
+
   always_comb begin
     // a copied frame is marked moved, after the swap too: a later settle of the same commit
     // (the pass after a pop-triggered one) must not copy it again; a removal is silent while
     // the frame is still sent on some channel
     for (int e = 0; e < NE; e++) begin
       logic [NUM_CH-1:0] sent_on;
-      logic [NUM_CH-1:0] copied;
+      logic              marks;
       sent_on = '0;
-      copied  = '0;
+      marks   = 1'b0;
       for (int f = 0; f < NE; f++) begin
         if (prim_of_q[e][f]) begin
           sent_on = (in_row_q[f] & tt_mask) | app_ok_q[f];
-          copied  = app_ok_q[f];
+          marks   = (app_ok_q[f] != '0) || rebind[f];
         end
       end
-      set_mv[e] = copied != '0;
+      set_mv[e] = marks;
       rm_silent[e] = moved_q[e] || (unstarted_q[e] && (sent_on != '0));
     end
     for (int c = 0; c < NUM_CH; c++) begin
