@@ -10,7 +10,17 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* tb_commit_load: port counter ``tt_flush`` of ch0 reads 6, the model 3. Cause, seen at three
+  switches that narrow a TT VL's mask (13 → 14, 9 → 10, 15 → 1 of the case): a frame not started
+  by the boundary is popped before it by the new bank's prefetched first dispatch on a channel
+  it keeps; the post-swap pass then takes it as started and counts its copies on the dropped
+  channels. The rule (buffer section) sends such a frame under the new bank and counts nothing;
+  the settle table marks it moved only when it appends a copy. Frames are right; the counter
+  is not. Every other check passes: 52 of 52 commits on their named cycle, load 93.2 % and
+  92.2 %.
+* tb_commit_move_lead, tb_commit_recheck_lead: port 1 ``tt_flush`` reads 3, the model 0, one
+  per undone commit: the stale copy the undo removes is counted, where the buffer section says
+  "release without count". Frames are right.
 
 Not built or not run
 --------------------
@@ -30,8 +40,16 @@ Not covered by a project test
 -----------------------------
 
 * SM startup through CS/CA and clique detection: unit bench only, no top-level test.
-* A COMMIT_CYCLE write while armed [S4] and a cycle jump across the 32-bit wrap: no project
-  test (the re-check on a cycle jump is tested).
+* A cycle jump across the 32-bit wrap: no project test (COMMIT_CYCLE writes while armed are in
+  tb_commit_load, tb_commit_move_lead and tb_commit_recheck_lead).
+* A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
+  tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
+  beat.
+* Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
+  ``km_buf_settle_chk`` only; not in the buffer unit bench.
+* A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
+* The release of the retired bank after the settle pass: covered only through DONE being read
+  after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
   tested).
 * Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
@@ -47,6 +65,20 @@ Not covered by a project test
 
 Weaknesses
 ----------
+
+* Commit across a 100 Mbit/s frame: a frame started at 100 Mbit/s before a commit is armed runs
+  up to 123 µs past the boundary, so a commit that leaves 100 Mbit/s for a target closer than
+  that has its first TT dispatches on that port late by up to the rest of the frame (a first
+  tb_commit_load run: 83 µs). The scheduler's guard sees the new bank only once armed.
+  tb_commit_load arms such commits 8 cycles (160 µs) ahead.
+* Commit target test limits (tb_commit_load): TT host writes keep 1.5 µs before and 0.5 µs after
+  every staging of their VL and out of the first 2.5 µs of a cycle, so the specification's race
+  of a frame admitted within 128 cycles of its VL's settle is not exercised; no RC frame is
+  queued when its VL becomes TT (outside the rule); line load counts aborted frames (also
+  MEASURED without them); no receive traffic (tb_commit covers receive windows across commits).
+* Model simplifications: the RC pacing restart on a BAG change is taken at admission, not when
+  the frame reaches its queue's head; a TT frame counts against ``ref_limit`` until its start at
+  the pins (the block releases it after its end).
 
 * ``km_tt_sched``: guards see only the held list, the pending pop and the walk's next entry, so a
   RESERVE entry behind an unstaged SHUFFLE or PREEMPT entry is unguarded unless ``lead`` exceeds

@@ -1,9 +1,9 @@
 # Directed commit and host-interface tests (cases from dv/tests/gen/gen_commit_cases.py): a TT
 # VL's first new dispatch staged at the swap; a target moved or refused within LEAD after a
-# settle; copies added at a commit over the TT reference limit; host frames with a VL field
-# past NUM_VL; host accesses during and right after reset.
-TESTS += tb_commit_swap_pop tb_commit_move_lead tb_commit_recheck_lead tb_commit_ref_limit \
-  tb_host_vl_range tb_wb_reset tb_wb_early_flight
+# settle, or ended by a cycle-length write; copies added at a commit over the TT reference
+# limit; host frames with a VL field past NUM_VL; host accesses during and right after reset.
+TESTS += tb_commit_swap_pop tb_commit_move_lead tb_commit_recheck_lead tb_commit_cc_len \
+  tb_commit_ref_limit tb_host_vl_range tb_wb_reset tb_wb_early_flight
 
 run_tb_commit_swap_pop:
 	$(call tb_run,tb_commit_swap_pop,$(TB_BENCH),commit_swap_pop.txt,+seed=71)
@@ -27,3 +27,6 @@ run_tb_wb_early_flight:
 
 run_tb_commit_ref_limit:
 	$(call tb_run,tb_commit_ref_limit,$(TB_BENCH),commit_ref_limit.txt,+seed=77)
+
+run_tb_commit_cc_len:
+	$(call tb_run,tb_commit_cc_len,$(TB_BENCH),commit_cc_len.txt,+seed=78)

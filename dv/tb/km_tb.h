@@ -54,8 +54,9 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL };  /* WIN: too many windows; MOVEFAIL: armed, then
-                                                    a COMMIT_CYCLE write fails the re-check */
+       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN };
+/* WIN: too many windows; MOVEFAIL: armed, then a COMMIT_CYCLE write fails the re-check; CC_LEN:
+ * armed, then IC_DUR written to another value and back (code 13) */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;

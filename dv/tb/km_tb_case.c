@@ -201,7 +201,8 @@ int tb_load_case(const char *path) {
       if (!strcmp(d, "nocycle")) m->kind = TB_COMMIT_NOCYCLE;  // no cycle origin yet
       unsigned long long check_rel = 0;
       if (!strcmp(d, "movefail")) m->kind = TB_COMMIT_MOVEFAIL;
-      if (!strcmp(d, "move") || !strcmp(d, "movefail")) {
+      if (!strcmp(d, "cclen")) m->kind = TB_COMMIT_CC_LEN;  // 'cclen <t> <ic_dur>'
+      if (!strcmp(d, "move") || !strcmp(d, "movefail") || !strcmp(d, "cclen")) {
         // 'move <t> <cycle>': COMMIT_CYCLE rewritten while armed (movefail: too near)
         if (sscanf(line, "%*s %*s %*s %*s %*s %llu %d", &check_rel, &m->move_cycle_rel) != 2)
           tb_error("case line %d: commit move needs a time and a cycle", lineno);

@@ -11,6 +11,13 @@
 #define TB_TRANSITION_RESET 10000u  /* TRANSITION reset value, ns */
 #define TB_FAIL_CHECK_NS 20000.0    /* a refused commit is judged this long after COMMIT */
 #define TB_DONE_CHECK_NS 1000.0     /* DONE is read this long after TRANSITION ends */
+
+/* DONE waits for TRANSITION and for the buffer's settle pass after the swap, about
+ * 128 + 13 NUM_VL core cycles (register map, commit sequence) */
+static double done_after(void) {
+  double pass = (128.0 + 13.0 * tb.cfg.num_vl) * 2.0;
+  return (pass > (double)tb.es.transition ? pass : (double)tb.es.transition) + TB_DONE_CHECK_NS;
+}
 #define TB_PERM_LOG_DEPTH 16
 #define TB_PERM_POS_TOL_NS 24.0     /* two receive stamp errors */
 
@@ -54,9 +61,16 @@ static uint32_t rate_word(const kmm_cfg_t *b) {
   return r;
 }
 
-/* Writes the whole image of bank b into the shadow bank; returns zlib's CRC-32 of the image in
- * the specification's order. Every VL word is written: the table RAMs are not reset. */
+/* The image last written in full into each physical bank: a VL word it already holds is not
+ * written again (flight: 5,120 VL words a commit). */
+static const kmm_cfg_t *bank_img[2];
+
+/* Writes the image of bank b into the shadow bank; returns zlib's CRC-32 of the image in the
+ * specification's order. Every VL word is written the first time: the table RAMs are not reset. */
 static uint32_t load_shadow(const kmm_cfg_t *b) {
+  int shadow = tb.cm.active_bank ^ 1;
+  const kmm_cfg_t *had = bank_img[shadow];
+  bank_img[shadow] = b;
   uint32_t crc = (uint32_t)crc32(0L, Z_NULL, 0);
   for (int ch = 0; ch < b->num_ch; ch++) {
     crc = crc_word(crc, (uint32_t)b->disp_n[ch]);
@@ -82,7 +96,7 @@ static uint32_t load_shadow(const kmm_cfg_t *b) {
   for (int v = 0; v < b->num_vl; v++)
     for (int w = 0; w < 5; w++) {
       uint32_t x = vl_table_word(&b->vl[v], w);
-      tb_wb_write(KM_VL_ADDR(v, w), x);
+      if (!had || vl_table_word(&had->vl[v], w) != x) tb_wb_write(KM_VL_ADDR(v, w), x);
       crc = crc_word(crc, x);
     }
   for (int ch = 0; ch < b->num_ch; ch++) crc = crc_word(crc, rate_code[b->rate[ch]]);
@@ -102,11 +116,11 @@ static void issue(int idx) {
   tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
   tb_wb_write(KM_COMMIT, KM_COMMIT_START);
   m->issued = 1;
-  if (m->kind == TB_COMMIT_OK || m->kind == TB_COMMIT_MOVEFAIL) {
+  if (m->kind == TB_COMMIT_OK || m->kind == TB_COMMIT_MOVEFAIL || m->kind == TB_COMMIT_CC_LEN) {
     kmm_es_commit(&tb.es, b, m->target);
     cm->active_bank ^= 1;
     m->exp_rate = rate_word(b);
-    m->check_at = (double)(kmm_cc_start(&tb.es, m->target) + tb.es.transition) + TB_DONE_CHECK_NS;
+    m->check_at = (double)kmm_cc_start(&tb.es, m->target) + done_after();
   } else {
     m->exp_rate = rate_word(tb.es.pend ? tb.es.pend_cfg : &tb.es.cfg);
     m->check_at = tb.now_dut + TB_FAIL_CHECK_NS;
@@ -123,6 +137,7 @@ static void issue(int idx) {
          : m->kind == TB_COMMIT_RECHECK ? "late on a cycle jump"
          : m->kind == TB_COMMIT_NOCYCLE ? "no cycle origin"
          : m->kind == TB_COMMIT_MOVEFAIL ? "moved too near"
+         : m->kind == TB_COMMIT_CC_LEN  ? "cycle length written while armed"
                                         : "bad CRC",
          tb.now_dut, crc);
 }
@@ -145,10 +160,15 @@ void tb_commit_poll(void) {
       // a later target that passes the re-check: the model's pending swap moves with it; a
       // near one fails it and nothing switches. Either way what settled early is undone.
       m->moved = 1;
-      m->target = kmm_cc_index(&tb.es, tb.t0) + m->move_cycle_rel;
-      tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
+      if (m->kind == TB_COMMIT_CC_LEN) {  // another length for a few cycles, then back
+        tb_wb_write(KM_IC_DUR, (uint32_t)m->move_cycle_rel);
+        tb_wb_write(KM_IC_DUR, tb.cfg.ic_dur);
+      } else {
+        m->target = kmm_cc_index(&tb.es, tb.t0) + m->move_cycle_rel;
+        tb_wb_write(KM_COMMIT_CYCLE, (uint32_t)m->target);
+      }
       kmm_es_commit_undo(&tb.es);
-      if (m->kind == TB_COMMIT_MOVEFAIL) {
+      if (m->kind == TB_COMMIT_MOVEFAIL || m->kind == TB_COMMIT_CC_LEN) {
         tb.es.pend = 0;
         cm->active_bank ^= 1;
         m->exp_active = cm->active_bank;
@@ -157,7 +177,7 @@ void tb_commit_poll(void) {
       } else {
         if (tb.es.pend) tb.es.pend_cc = m->target;
         m->check_at =
-            (double)(kmm_cc_start(&tb.es, m->target) + tb.es.transition) + TB_DONE_CHECK_NS;
+            (double)kmm_cc_start(&tb.es, m->target) + done_after();
       }
       printf("tb: commit %d moved to cycle %lld at %.0f ns\n", i, (long long)m->target, tb.now_dut);
     }
@@ -224,6 +244,7 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
     uint32_t want = m->kind == TB_COMMIT_LATE      ? KM_COMMIT_LATE
                     : m->kind == TB_COMMIT_RECHECK ? KM_COMMIT_RECHECK
                     : m->kind == TB_COMMIT_MOVEFAIL ? KM_COMMIT_RECHECK
+                    : m->kind == TB_COMMIT_CC_LEN   ? KM_COMMIT_CC_LEN
                     : m->kind == TB_COMMIT_NOCYCLE ? KM_COMMIT_NO_CYCLE
                                                    : KM_COMMIT_CRC_BAD;
     if (!(data & KM_COMMIT_STATUS_FAILED) || code != want || busy || active != m->exp_active)

@@ -66,17 +66,29 @@ def gen_swap_pop():
     c.write()
 
 
-def gen_lead_undo(name, move):
-    """VL 9 on ch0 at 500 ns in bank 0; bank 1 adds ch1 at 15 us. Its first new-bank pop (ch0,
-    1.5 us before the target) settles it: a copy is appended on ch1. 1 us before the target,
-    COMMIT_CYCLE is rewritten: two cycles later (move, the re-check passes) or to the target
-    itself (refused, 1 us < COMMIT_LEAD). Nothing of bank 1 may show before the swap that does
-    happen: no VL 9 frame on ch1 but at bank 1's own dispatches, none lost or sent twice."""
-    rng = random.Random(72 if move else 73)
-    kind = "move" if move else "movefail"
-    c = new_case(name, "Commit target " + ("moved to a later cycle" if move else "refused on "
-                 "the re-check") + " within LEAD after a settle")
+def gen_cc_len():
+    """As tb_commit_recheck_lead, but 1 us before the target IC_DUR is written to 25 us and
+    straight back (within one integration cycle, so the cycles keep their length): the commit
+    fails with code 13, its early settle is undone, and the next good commit sends no stale
+    copy."""
+    rng = random.Random(78)
+    c = new_case("commit_cc_len", "Cycle length written while a commit is armed")
     commit_regs(c)
+    lead_undo_tables(c)
+    first = 12
+    cyc = first
+    for _ in range(3):
+        target = cyc + 2
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {target} cclen {target * CC - 1000} 25000")
+        cyc = target + 1
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} ok")
+        cyc += 2
+        c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
+        cyc += 2
+    lead_undo_traffic(c, cyc + 4, rng)
+
+
+def lead_undo_tables(c):
     c.lines.append("# bank 0: VL 9 on ch0, VL 7 on both channels")
     c.disp(0, 500, 9)
     c.disp(0, 6000, 7)
@@ -91,6 +103,30 @@ def gen_lead_undo(name, move):
     c.vl(9, 0x0B09, "tt", mask=3, flags="tx")
     c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
     c.lines.append("bank -")
+
+
+def lead_undo_traffic(c, cycles, rng):
+    # VL 9 at 10 us: after its ch0 staging (-1.5 us), well before ch1's (13 us) and the pops
+    # before a target, so no frame is admitted between a settle and the rewrite
+    for x in range(1, cycles - 1):
+        c.host_frame("tt", 9, x * CC + 10000, vl_host_frame(0x0B09, rng.randrange(64, 300), rng))
+        c.host_frame("tt", 7, x * CC + 3000, vl_host_frame(0x0B07, rng.randrange(64, 300), rng))
+    c.opt("max_cycles", (cycles * CC + 1000000) // 2)
+    c.write()
+
+
+def gen_lead_undo(name, move):
+    """VL 9 on ch0 at 500 ns in bank 0; bank 1 adds ch1 at 15 us. Its first new-bank pop (ch0,
+    1.5 us before the target) settles it: a copy is appended on ch1. 1 us before the target,
+    COMMIT_CYCLE is rewritten: two cycles later (move, the re-check passes) or to the target
+    itself (refused, 1 us < COMMIT_LEAD). Nothing of bank 1 may show before the swap that does
+    happen: no VL 9 frame on ch1 but at bank 1's own dispatches, none lost or sent twice."""
+    rng = random.Random(72 if move else 73)
+    kind = "move" if move else "movefail"
+    c = new_case(name, "Commit target " + ("moved to a later cycle" if move else "refused on "
+                 "the re-check") + " within LEAD after a settle")
+    commit_regs(c)
+    lead_undo_tables(c)
     # three rounds: bank 1 armed for T, rewritten 1 us before T; then back to bank 0 by an
     # ordinary commit (after a move) or bank 1 for real (after a refusal), and bank 0 again
     first = 12
@@ -111,14 +147,7 @@ def gen_lead_undo(name, move):
             cyc += 2
             c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
             cyc += 2
-    cycles = cyc + 4
-    # VL 9 at 10 us: after its ch0 staging (-1.5 us), well before ch1's (13 us) and the pops
-    # before a target, so no frame is admitted between a settle and the rewrite
-    for x in range(1, cycles - 1):
-        c.host_frame("tt", 9, x * CC + 10000, vl_host_frame(0x0B09, rng.randrange(64, 300), rng))
-        c.host_frame("tt", 7, x * CC + 3000, vl_host_frame(0x0B07, rng.randrange(64, 300), rng))
-    c.opt("max_cycles", (cycles * CC + 1000000) // 2)
-    c.write()
+    lead_undo_traffic(c, cyc + 4, rng)
 
 
 def gen_host_vl_range():
@@ -211,6 +240,7 @@ def main():
     gen_swap_pop()
     gen_lead_undo("commit_move_lead", True)
     gen_lead_undo("commit_recheck_lead", False)
+    gen_cc_len()
     return 0
 
 

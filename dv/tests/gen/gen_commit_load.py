@@ -188,6 +188,8 @@ def gen(name, num_ch, seed, n_commits, ahead, fails, moves, title):
             cyc += ahead
             continue
         target = cyc + ahead
+        if k == 0 and num_ch == 3:
+            target += 2   # the first shadow load writes every VL word (flight: 5,120, ~100 us)
         # leaving 100M: armed before any BE frame that could still run at 100M past the target
         # starts (a maximum frame is 123 us), so the scheduler's guard sees the new bank
         cur = banks[1 + (n_ok - 1) % NBANK] if n_ok else banks[0]
@@ -202,7 +204,8 @@ def gen(name, num_ch, seed, n_commits, ahead, fails, moves, title):
             c.lines.append(f"commit {issue} {bank} {target} ok")
         switch[target] = bank
         n_ok += 1
-        cyc = target
+        # flight: DONE and the next arming wait for the settle pass (about 27 us after the swap)
+        cyc = target if num_ch == 2 else target + 1
     cycles = cyc + 4
     active = {}
     b = 0
@@ -274,9 +277,9 @@ def main():
             "Commit target under full load: 58 commits, TT VL masks and classes, ch1 through "
             "every rate pair")
     print(f"commit_load: {n} good commits")
-    # flight: the shadow load and the image walk take about 100 us, so a commit every 8 cycles
+    # flight: the image walk takes about 72 us and the settle pass 27 us: a commit every 7 cycles
     fails = {7: "late", 15: "crc"}
-    n = gen("commit_load_flight", 3, 92, 24, 8, fails, {4, 19},
+    n = gen("commit_load_flight", 3, 92, 24, 6, fails, {4, 19},
             "Commit target under full load, three channels: 24 commits")
     print(f"commit_load_flight: {n} good commits")
     return 0

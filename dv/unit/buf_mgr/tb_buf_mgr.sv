@@ -141,6 +141,11 @@ module tb_buf_mgr;
 
   buf_model m = new();
   int unsigned cyc;
+  // TT pop latency: a pop held for settles waits at most NUM_CH + 1 of them (buffer section),
+  // each about 13 cycles, plus the answer; pops near a swap pulse are not judged
+  localparam int POP_LAT_MAX = 2 + (NUM_CH + 1) * 13 + 4;
+  int unsigned pop_at[NUM_CH][$];
+  int unsigned pop_lat_max, pop_lat_n, last_swap;
   int unsigned budget;
   int unsigned job_id;
 
@@ -642,6 +647,15 @@ module tb_buf_mgr;
         m.err($sformatf("ch%0d ttpop answer without a request", ch));
       end else begin
         buf_frame f = pop_exp[ch].pop_front();
+        int unsigned asked = pop_at[ch].pop_front();
+        if (asked > last_swap + 4) begin
+          int unsigned lat = cyc - asked;
+          pop_lat_n++;
+          if (lat > pop_lat_max) pop_lat_max = lat;
+          if (lat > POP_LAT_MAX)
+            m.err($sformatf("ch%0d ttpop answered %0d cycles after its request (bound %0d)", ch,
+                            lat, POP_LAT_MAX));
+        end
         if (f == null) begin
           if (ttpop_rsp[ch].hit) begin
             buf_frame stray = new();
@@ -669,8 +683,11 @@ module tb_buf_mgr;
         end
       end
     end
-    if (ttpop_vld[ch] && ttpop_rdy[ch])
+    if (ttpop_vld[ch] && ttpop_rdy[ch]) begin
       pop_exp[ch].push_back(m.tt_pop(ch, int'(ttpop[ch].vl), ttpop[ch].nb));
+      pop_at[ch].push_back(cyc);
+    end
+    if (bank.swap) last_swap = cyc;
 
     if (cmd_vld[ch] && cmd_rdy[ch]) begin
       buf_frame f = null;
@@ -1214,6 +1231,7 @@ module tb_buf_mgr;
     shp_desc_stall = 0;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       pop_exp[ch].delete();
+      pop_at[ch].delete();
       staged[ch].delete();
       strm[ch].delete();
       strm_beat[ch] = 0;
@@ -2253,6 +2271,8 @@ module tb_buf_mgr;
     leak_check("random traffic");
     phase_reset();
     check_coverage();
+    $display("MEASURED ttpop_latency_max = %0d cycles (bound %0d) over %0d pops", pop_lat_max,
+             POP_LAT_MAX, pop_lat_n);
     $display("%0d cycles, %0d errors", cyc, m.errors);
     if (m.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", m.errors);
