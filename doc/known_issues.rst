@@ -18,9 +18,10 @@ failures, not counted.
   the settle table marks it moved only when it appends a copy. Frames are right; the counter
   is not. Every other check passes: 52 of 52 commits on their named cycle, load 93.2 % and
   92.2 %.
-* tb_commit_move_lead, tb_commit_recheck_lead: port 1 ``tt_flush`` reads 3, the model 0, one
-  per undone commit: the stale copy the undo removes is counted, where the buffer section says
-  "release without count". Frames are right.
+* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: port 1 ``tt_flush`` reads 3,
+  the model 0, one per undone commit (target moved, re-check refused, cycle length changed):
+  the stale copy the undo removes is counted, where the buffer section says "release without
+  count". Frames are right.
 
 Not built or not run
 --------------------
@@ -46,7 +47,8 @@ Not covered by a project test
   tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
   beat.
 * Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
-  ``km_buf_settle_chk`` only; not in the buffer unit bench.
+  ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
+  holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
 * A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
 * The release of the retired bank after the settle pass: covered only through DONE being read
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.

@@ -846,8 +846,9 @@ Cases from ``dv/tests/gen/gen_commit_load.py`` (make fragment ``dv/tb/commit_loa
 ======================  ========  ===============================================================
 test                    config    what
 ======================  ========  ===============================================================
-tb_commit_load          bench     58 commits one or two cycles apart (52 good, 5 of them moved to
-                                  the next cycle 6 us before the target, 3 late, 3 bad CRC), 15
+tb_commit_load          bench     58 commits, each armed two cycles ahead (52 good, 5 of them
+                                  moved to the next cycle 6 us before the target, 3 late, 3 bad
+                                  CRC), 15
                                   random table sets: TT VL masks and classes (TT ↔ RC), dispatch
                                   offsets near 0, near LEAD and near the cycle end, every mode;
                                   ch1 through every ordered pair of rates (a commit leaving
@@ -855,8 +856,11 @@ tb_commit_load          bench     58 commits one or two cycles apart (52 good, 5
                                   0-200 ns on every channel whose rate changes; TT, RC levels 0-3,
                                   BE 1,514 bytes and 64-1,514 above line rate, reference limit 2,
                                   host gaps 10 %; at least 50 on the named cycle, 90 % load
-tb_commit_load_flight   flight    the same on three channels, 24 commits 8 cycles apart (22
-                                  good, 2 moved, 1 late, 1 bad CRC); at least 20
+tb_commit_load_flight   flight    the same on three channels, 24 commits armed 6 cycles ahead
+                                  (8 for the first two, whose shadow loads write all 5,120 VL
+                                  words of each bank),
+                                  the next one a cycle after the swap (settle pass); 22 good, 2
+                                  moved, 1 late, 1 bad CRC; at least 20
 tb_commit_swap_pop      bench     VL 5 changes channel at each of 15 commits; its first new
                                   dispatch at LEAD - 8 .. LEAD + 20 ns (staged in the cycles
                                   around the swap); the frame written after its last old
@@ -869,5 +873,67 @@ tb_commit_recheck_lead  bench     the same rewrite to the target itself (refused
 tb_host_vl_range        bench     TT and RC host frames with VL fields 69, 134 (aliasing VLs 5
                                   and 6) and 1023 beside good ones: ``tx_vl_drop`` on ch0, no VL
                                   counter
-tb_wb_early             bench     ``opt wb_early`` then TT traffic
+tb_commit_cc_len        bench     as tb_commit_recheck_lead, IC_DUR written to 25 us and back
+                                  1 us before the target: refused with code 13
+tb_commit_ref_limit     bench     VL 9 widened ch0 → both while ch1 holds two staged TT frames
+                                  against REF_LIMIT tt 2: the copy added at the commit is refused,
+                                  ``q_drop``, the frame leaves on ch0 only
+tb_wb_reset             bench     ``opt wb_early 2`` (``+wb_live_reset``): ID reads and VL-table
+                                  writes and reads while reset is held, then TT traffic
+tb_wb_early_flight      flight    ``opt wb_early 1``: the same from the first cycle after reset,
+                                  inside the 1,024-cycle VL-table clear
 ======================  ========  ===============================================================
+
+unit_buf_mgr (both configurations) also checks every TT pop's answer against
+2 + 13 (NUM_CH + 1) + 4 cycles (at most NUM_CH + 1 settles, about 13 cycles each), except pops
+within 4 cycles of a swap, and MEASURES the worst. Its stimulus never holds a pop for a settle
+(worst 2 cycles over 6,771 pops, before and after the settle changes), so the bound is not
+exercised there; ``km_buf_settle_chk`` asserts it in every top-level run.
+
+Every good commit's DONE is read after TRANSITION or the buffer's settle pass, whichever is
+longer (128 + 13 NUM_VL core cycles, the register map's figure): 27 µs in flight. A shadow load
+writes only the VL words that differ from the image last loaded into that bank.
+
+Runs, first on the design before its settle, commit and host-interface changes, then after
+them (seeds of the make fragments):
+
+======================  =================================================  ======================
+test                    before                                             after
+======================  =================================================  ======================
+tb_commit_load          52 of 52 on the named cycle, load 93.0 / 91.5 %;   the same (93.2 / 92.2 %)
+                        fails: ch0 ``tt_flush`` 6, model 3                 and the same failure
+tb_commit_load_flight   22 of 22, load 91.2 / 90.8 / 92.3 %; fails:        see below
+                        ``tt_flush`` 2/1/3 against 1/0/2, ch2 ``tt_late``
+                        1 against 0
+tb_commit_swap_pop      fails: at the first new dispatch staged 4 ns       passes
+                        before the boundary (LEAD − 4) the pop misses,
+                        the frame leaves a cycle late and the ring stays
+                        a frame behind
+tb_commit_move_lead     fails: the copy the settle added on ch1 leaves     frames right; fails:
+                        at the real swap as a stale duplicate, the ring    ch1 ``tt_flush`` 3,
+                        stays a frame behind; ch1 tx 38 (model 32),        model 0
+                        ``tt_flush`` 3, ``q_drop`` 3
+tb_commit_recheck_lead  fails likewise after the next good commit; ch1     frames right; fails:
+                        tx 41 (model 35), ``tt_flush`` 3                   ``tt_flush`` 3, model 0
+tb_commit_cc_len        fails: the commit is not refused (DONE, code 0),   code 13; frames right;
+                        it switches, and the settle's copy leaves on ch1   fails: ``tt_flush`` 3
+tb_commit_ref_limit     fails: the added copy leaves on ch1 over the       passes
+                        limit, the ring then a frame behind
+tb_host_vl_range        fails: ``tx_vl_drop`` 0 (model 30); VL 5 and 6     passes
+                        ``tx_drop`` 10 each (the truncated index)
+tb_wb_reset             fails: requests accepted during reset are never    passes
+                        answered (4,000-cycle time-out)
+tb_wb_early_flight      fails: reads answered with other requests' data    passes
+                        (the ID for a VL word), from 159 ns after reset
+======================  =================================================  ======================
+
+A first tb_commit_load run, with commits leaving 100 Mbit/s armed two cycles ahead, showed a
+1,518-byte frame started at 100 Mbit/s before the arming delay the new bank's first TT
+frames on that port by 83 µs (known issues); the case now arms such commits 8 cycles ahead.
+The model changes above came from the same runs: each was a case the specification's rule
+settles and the model had wrong (checked against the buffer section), not a change to match
+the block.
+
+Run times (walltime, 8-core machine at a load of about 15): tb_commit_load 244 s (4.0 ms of
+simulated time), tb_commit_load_flight 476 s before the settle-pass wait (5 ms), the directed
+tests 20-60 s each, builds 3-5 min per configuration.

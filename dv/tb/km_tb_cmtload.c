@@ -10,6 +10,7 @@ static struct {
   uint64_t load_from, load_to; /* opt load_from, load_to: window, ns from the first traffic cycle */
   double busy[KMM_MAX_CH], useful[KMM_MAX_CH];
   int new_seen[TB_MAX_COMMIT], old_seen[TB_MAX_COMMIT];
+  int rate_tt[TB_MAX_COMMIT];  /* new-bank TT frames within 400 ns of a rate-changing boundary */
 } cl;
 
 int tb_cmtload_opt(const char *name, uint64_t v) {
@@ -50,8 +51,10 @@ void tb_cmtload_tt(int ch, int vl, uint64_t d) {
     const tb_commit_t *m = &cm->commit[i];
     if (m->kind != TB_COMMIT_OK || !m->issued) continue;
     const kmm_cfg_t *nw = m->bank ? cm->bank[m->bank] : &tb.cfg;
-    if (n == m->target && has_entry(nw, ch, off, vl) && !has_entry(old, ch, off, vl))
+    if (n == m->target && has_entry(nw, ch, off, vl) && !has_entry(old, ch, off, vl)) {
       cl.new_seen[i]++;
+      if (off < 400 && nw->rate[ch] != old->rate[ch]) cl.rate_tt[i]++;
+    }
     if (n == m->target - 1 && has_entry(old, ch, off, vl) && !has_entry(nw, ch, off, vl))
       cl.old_seen[i]++;
     old = nw;
@@ -77,6 +80,14 @@ void tb_cmtload_final(void) {
     }
     printf("MEASURED run_%s commits_on_named_cycle = %d of %d (target %d)\n", tb.test, ok, n,
            cl.commit_min);
+    int rate_tt = 0;
+    for (int i = 0; i < cm->ncommit; i++) rate_tt += cl.rate_tt[i] > 0;
+    // the requirements' corner case: a commit on the cycle of a TT dispatch and a rate change
+    printf("tb: %d commits sent a new-bank TT frame within 400 ns of the boundary on a port whose "
+           "rate they changed\n",
+           rate_tt);
+    if (!rate_tt && cl.load_min)
+      tb_error("no commit sent a TT frame at the boundary of a rate change on its port");
     if (ok < cl.commit_min)
       tb_error("%d commits switched on their named cycle, at least %d required", ok,
                cl.commit_min);

@@ -188,8 +188,9 @@ def gen(name, num_ch, seed, n_commits, ahead, fails, moves, title):
             cyc += ahead
             continue
         target = cyc + ahead
-        if k == 0 and num_ch == 3:
-            target += 2   # the first shadow load writes every VL word (flight: 5,120, ~100 us)
+        if k < 2 and num_ch == 3:
+            # the first shadow load into each bank writes every VL word (flight: 5,120, ~100 us)
+            target += 2
         # leaving 100M: armed before any BE frame that could still run at 100M past the target
         # starts (a maximum frame is 123 us), so the scheduler's guard sees the new bank
         cur = banks[1 + (n_ok - 1) % NBANK] if n_ok else banks[0]
