@@ -10,18 +10,7 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load: port counter ``tt_flush`` of ch0 reads 6, the model 3. Cause, seen at three
-  switches that narrow a TT VL's mask (13 → 14, 9 → 10, 15 → 1 of the case): a frame not started
-  by the boundary is popped before it by the new bank's prefetched first dispatch on a channel
-  it keeps; the post-swap pass then takes it as started and counts its copies on the dropped
-  channels. The rule (buffer section) sends such a frame under the new bank and counts nothing;
-  the settle table marks it moved only when it appends a copy. Frames are right; the counter
-  is not. Every other check passes: 52 of 52 commits on their named cycle, load 93.2 % and
-  92.2 %.
-* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: port 1 ``tt_flush`` reads 3,
-  the model 0, one per undone commit (target moved, re-check refused, cycle length changed):
-  the stale copy the undo removes is counted, where the buffer section says "release without
-  count". Frames are right.
+None.
 
 Not built or not run
 --------------------
@@ -49,7 +38,8 @@ Not covered by a project test
 * Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
   ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
   holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
+* A commit armed while sync is lost (code 14 at the target; a new cycle origin re-checks): no
+  top-level test.
 * The release of the retired bank after the settle pass: covered only through DONE being read
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
