@@ -13,10 +13,9 @@ failures, not counted.
 * tb_commit_load_flight: 22 of 22 commits on their named cycle, loads 92.1 / 91.0 / 93.3 %,
   but two errors: a TT frame of VL 4 on ch0 starts 258.7 ns after its dispatch time (cycle 141,
   offset 4.7 µs, while a commit image is being read and no commit is armed or settling), and
-  port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls where
-  the buffer's settle is idle (the image walk's table reads share the dispatch RAM port with
-  the scheduler's walk); the second may be an old-bank pop meeting a frame marked moved at its
-  first new-bank staging. Run once, after the last settle change.
+  port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls while
+  the buffer's settle is idle; the second may be an old-bank pop meeting a frame marked moved
+  at its first new-bank staging. Run once, after the last settle change.
 
 Not built or not run
 --------------------
