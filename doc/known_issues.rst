@@ -10,7 +10,12 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, loads 92.1 / 91.0 / 93.3 %,
+  but two errors: a TT frame of VL 4 on ch0 starts 258.7 ns after its dispatch time (cycle 141,
+  offset 4.7 µs, while a commit image is being read and no commit is armed or settling), and
+  port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls while
+  the buffer's settle is idle; the second may be an old-bank pop meeting a frame marked moved
+  at its first new-bank staging. Run once, after the last settle change.
 
 Not built or not run
 --------------------
@@ -30,13 +35,22 @@ Not covered by a project test
 -----------------------------
 
 * SM startup through CS/CA and clique detection: unit bench only, no top-level test.
-* A COMMIT_CYCLE write while armed [S4] and a cycle jump across the 32-bit wrap: no project
-  test (the re-check on a cycle jump is tested).
+* A cycle jump across the 32-bit wrap: no project test (COMMIT_CYCLE writes while armed are in
+  tb_commit_load, tb_commit_move_lead and tb_commit_recheck_lead).
+* A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
+  tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
+  beat.
+* Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
+  ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
+  holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
+* A commit armed while sync is lost (code 14 at the target; a new cycle origin re-checks): no
+  top-level test.
+* The release of the retired bank after the settle pass: covered only through DONE being read
+  after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
   tested).
-* Copies of a TT frame added at a commit into a full ring or onto a disabled channel, a commit
-  armed before the previous settle pass ends, random traffic across a commit: not in the buffer
-  unit bench.
+* Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
+  ``ref_limit``, random traffic across a commit: not in the buffer unit bench.
 * The STATS_OVF interrupt: no test overflows a statistics event FIFO.
 * tb_diag_irq checks that DIAG_SENT comes after the diagnostic frame has started on the pins of
   every channel of its mask, not after it has ended there: the MAC reports a frame done when its
@@ -51,6 +65,20 @@ Not covered by a project test
 
 Weaknesses
 ----------
+
+* Commit across a 100 Mbit/s frame: a frame started at 100 Mbit/s before a commit is armed runs
+  up to 123 µs past the boundary, so a commit that leaves 100 Mbit/s for a target closer than
+  that has its first TT dispatches on that port late by up to the rest of the frame (a first
+  tb_commit_load run: 83 µs). The scheduler's guard sees the new bank only once armed.
+  tb_commit_load arms such commits 8 cycles (160 µs) ahead.
+* Commit target test limits (tb_commit_load): TT host writes keep 1.5 µs before and 0.5 µs after
+  every staging of their VL and out of the first 2.5 µs of a cycle, so the specification's race
+  of a frame admitted within 128 cycles of its VL's settle is not exercised; no RC frame is
+  queued when its VL becomes TT (outside the rule); line load counts aborted frames (also
+  MEASURED without them); no receive traffic (tb_commit covers receive windows across commits).
+* Model simplifications: the RC pacing restart on a BAG change is taken at admission, not when
+  the frame reaches its queue's head; a TT frame counts against ``ref_limit`` until its start at
+  the pins (the block releases it after its end).
 
 * ``km_tt_sched``: guards see only the held list, the pending pop and the walk's next entry, so a
   RESERVE entry behind an unstaged SHUFFLE or PREEMPT entry is unguarded unless ``lead`` exceeds
@@ -88,19 +116,21 @@ Weaknesses
   (deliver-all if either bank sets it, the smaller SKEW_MAX), because the descriptor carries no
   bank; a redundant copy can be delivered for a VL that leaves deliver-all.
 * Commit: the image walk takes about 7 core cycles per word (about 72 µs in flight with empty
-  tables); the retired bank is released when TRANSITION ends without asking the units whether an
-  old-bank operation is pending; a change of ``ic_dur`` or ``cc_log2`` while armed is not
-  detected; a loss of sync while armed leaves the commit armed.
+  tables). Only the buffer reports pending old-bank work before the retired bank is released;
+  the scheduler's frames staged before the swap, the ingress windows of the old bank and the
+  second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
+  armed without sync holds its swap until sync returns or its target passes (code 14).
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
   released, not the best one; corrections are whole nanoseconds; the acceptance window must
   close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
   Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
   in the top-level tests: inside the 40 ns target, cause not diagnosed.
-* ``km_buf_mgr`` settle at a commit: its decision stages are not timed at 500 MHz; a frame with a
-  copy dropped at push (``q_drop``) counts as started; copies added at a commit are not checked
-  against ``ref_limit``; in flight, a commit armed less than about 25 µs after the previous swap
-  may count a moved copy as ``tt_flush``; an RC VL that becomes TT is outside the rule (its
-  queued RC frames leave as RC); a started TT frame whose VL becomes RC is flushed.
+* ``km_buf_mgr`` settle at a commit: a frame with a copy dropped at push (``q_drop``) counts as
+  started; an RC VL that becomes TT is outside the rule (its queued RC frames leave as RC); a
+  started TT frame whose VL becomes RC is flushed. When a target moves or a commit fails while
+  armed, the undo restores the rings, but a frame the scheduler had already staged for the old
+  target is the scheduler's to send or drop. A new arming, a target move and the release of
+  the retired bank wait for the buffer's settle pass (flight: up to about 27 µs after a swap).
 * ``km_stats``: the 64-bit octet counters wrap rather than saturate; a per-VL counter read takes
   exactly its 8-cycle bound under full load (tb_stats_load), with no margin. The diagnostic
   frame's port counters are copies up to one sweep pass (156 ns flight) old. DIAG_SENT waits for a
@@ -112,10 +142,11 @@ Weaknesses
   second frame into such a window.
 * ``km_redundancy``: the registered descriptor adds a cycle: same-VL copies are taken one per 6
   cycles (was 5), a SKEW read answers a cycle later.
-* ``km_host_if``: Wishbone stall is low while the Wishbone reset is held, so requests issued
-  during reset are lost.
-* ``km_buf_mgr``: a table-bus request during the VL-table clear after reset (NUM_VL cycles) is
-  answered after the clear and can exceed the bus time-out.
+* ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
+  window accesses wait for it, within the Wishbone request FIFO.
+* ``km_buf_txq`` synthesized alone in the flight configuration (before placement): the RC/BE
+  queue-link RAM's write data drives its 32 macros unbuffered and misses 2 ns by 894 ps; the
+  layout's buffering is expected to fix it, not checked.
 * Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.

@@ -46,7 +46,7 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -54,7 +54,9 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE };  /* WIN: too many windows */
+       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN };
+/* WIN: too many windows; MOVEFAIL: armed, then a COMMIT_CYCLE write fails the re-check; CC_LEN:
+ * armed, then IC_DUR written to another value and back (code 13) */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -67,6 +69,9 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   double arm_check_at;              /* recheck: ARMED read before the jump */
   int arm_checked;
   int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
+  int status_bad;                   /* COMMIT_STATUS or RATE_ACTIVE not as expected */
+  uint64_t move_rel;                /* move: COMMIT_CYCLE rewritten at t0 + this while armed */
+  int move_cycle_rel, moved;
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -296,6 +301,17 @@ void tb_sc_final(void);
 void tb_poll_tick(void);            /* counter reads while traffic runs */
 void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
 extern const uint32_t tb_port_word[KMM_NUM_PC];  /* port counter words in model order */
+/* commits on their named cycle and line load (km_tb_cmtload.c) */
+int tb_cmtload_opt(const char *name, uint64_t v);
+void tb_cmtload_line(int ch, int rate, const kmm_frame_t *f, double sof, int err);
+void tb_cmtload_tt(int ch, int vl, uint64_t dispatch);
+void tb_cmtload_final(void);
+/* host accesses right after reset (km_tb_early.c) */
+int tb_early_opt(const char *name, uint64_t v);
+void tb_early_issue(void);
+void tb_early_issue_in_reset(void);  /* needs +wb_live_reset */
+void tb_early_done(const tb_wb_tag_t *t, uint32_t data, int err);
+void tb_early_final(void);
 
 #ifdef __cplusplus
 }
