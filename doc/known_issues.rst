@@ -21,8 +21,9 @@ Not built or not run
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
-* ``make test`` takes about 55 CPU-minutes (52 tests; ``.ci/run`` 12 min 36 s on 8 cores): on a
-  2-core machine about half an hour, more than the ten minutes aimed at there.
+* ``make test`` took about 55 CPU-minutes with 52 tests (``.ci/run`` 12 min 36 s on 8 cores);
+  the nine receive and statistics tests add about 9 CPU-minutes (61 tests): on a 2-core machine
+  well over half an hour, more than the ten minutes aimed at there.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 
