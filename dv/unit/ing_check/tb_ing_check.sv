@@ -152,7 +152,11 @@ module tb_ing_check;
     end
     if (!pass[RULE_ACT] && !pass[RULE_OLD]) begin
       v.reason = f.rule[RULE_ACT].ok ? why[RULE_ACT] : why[RULE_OLD];
-      return v;  // a rejected frame leaves the state unchanged
+      if (!fresh) begin  // a refused frame of a VL with state sets PSN (resync); B is kept
+        s.psn = f.sn;
+        ref_state[f.vl] = s;
+      end
+      return v;
     end
     v.reason = ING_OK;
     p = pass[RULE_ACT] ? RULE_ACT : RULE_OLD;
@@ -515,12 +519,12 @@ module tb_ing_check;
     send(vl_frame(11, 16'h030B, act, nr, t + 40_000, 14), "rules: active only, SN next");
     send(vl_frame(11, 16'h030B, act, nr, t + 50_000, 0), "rules: SN 0 restart");
     send(vl_frame(11, 16'h030B, act, nr, t + 60_000, 4), "rules: SN 4 after 0, MCFL 2");
-    send(vl_frame(11, 16'h030B, act, nr, t + 60_500, 3), "rules: SN 3 after 0 within MCFL 2");
-    send(vl_frame(11, 16'h030B, act, nr, t + 71_000, 4, 196), "rules: len 196 = MFS - 4");
-    send(vl_frame(11, 16'h030B, act, nr, t + 81_000, 5, 197), "rules: len 197 over MFS");
-    send(vl_frame(11, 16'h030B, act, old, t + 81_500, 5, 197),
+    send(vl_frame(11, 16'h030B, act, nr, t + 60_500, 5), "rules: SN 5 after the refused 4 (resync)");
+    send(vl_frame(11, 16'h030B, act, nr, t + 71_000, 6, 196), "rules: len 196 = MFS - 4");
+    send(vl_frame(11, 16'h030B, act, nr, t + 81_000, 7, 197), "rules: len 197 over MFS");
+    send(vl_frame(11, 16'h030B, act, old, t + 81_500, 8, 197),
          "rules: over active MFS, old set inside its BAG: active reason");
-    send(vl_frame(11, 16'h030B, act, old, t + 81_600, 5, 290), "rules: over both MFS");
+    send(vl_frame(11, 16'h030B, act, old, t + 81_600, 9, 290), "rules: over both MFS");
     send(vl_frame(11, 16'h040B, act, nr, t + 82_000, 77), "rules: tag change, fresh");
     send(vl_frame(11, 16'h040B, act, nr, t + 83_000, 78), "rules: new tag, inside BAG");
     send(vl_frame(11, 16'h030B, act, nr, t + 84_000, 99), "rules: old tag back, fresh");
