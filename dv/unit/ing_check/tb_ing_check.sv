@@ -410,11 +410,13 @@ module tb_ing_check;
     // VL 5: a loss beyond MCFL after the silence is still an SN error (expired is not fresh)
     t = now_ns - 300;
     send(vl_frame(5, 16'h0105, r5, nr, t, sn5 + 4), "idle: VL 5 SN jump after 600 s");
+    sn5 = next_sn(sn5 + 4);  // the refused frame set PSN: the next one in sequence passes
     t += 1000;
     send(vl_frame(5, 16'h0105, r5, nr, t, sn5), "idle: VL 5 first good frame after 600 s");
     sn5 = next_sn(sn5);
     // B = t now: the next frame one BAG later passes at the JITTER_TOL edge, one ns early fails
     send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2 - 1, sn5), "idle: VL 5 1 ns inside BAG - JIT");
+    sn5 = next_sn(sn5);  // the sender numbers every frame
     send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2, sn5), "idle: VL 5 at BAG - JIT");
     sn5 = next_sn(sn5);
     send(vl_frame(6, 16'h0106, r6, nr, t + 2000, 1), "idle: VL 6 after 600 s, BAG 128 ms");
@@ -437,6 +439,7 @@ module tb_ing_check;
       for (int k = 0; k < 3; k++) begin
         send(vl_frame(5, 16'h0105, r5, nr, t + 1000 + longint'(k) * 1000, sn5),
              "idle: VL 5 inside its BAG after the jump");
+        sn5 = next_sn(sn5);
       end
       send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2, sn5),
            "idle: VL 5 at BAG - JIT after the jump");
