@@ -10,12 +10,12 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* unit_ing_check, unit_ing_check_flight: the bench's directed SN cases predate the SN resync rule
-  (a refused frame of a VL with state sets PSN to its SN, ``units/rx.rst``). "SN 4 after 0,
-  MCFL 2" is refused and now sets PSN = 4, so the bench's next case "SN 3 after 0" is refused
-  too, where it expects acceptance; likewise the idle cases after an SN jump and the random
-  phase, whose expected verdicts follow the old rule. The bench needs its expected verdicts
-  taken from the new rule.
+* tb_pcf_rc_jitter (seed 52): port 0 ``tx_octets`` reads 64 above the model at the end. In the
+  SM role the block keeps sending PCFs during the counter readback; it counts a frame when the
+  MAC reports it done, while the testbench counts it when it has left the GMII pins, and a PCF
+  (SOF 882,013 ns) was still on the pins when ``tx_octets`` was read (882,581 ns). A readback
+  race of the testbench, not a wrong count: the readback has no allowance for a frame on the
+  pins at the read.
 
 Not built or not run
 --------------------
@@ -31,6 +31,11 @@ Not built or not run
   well over half an hour, more than the ten minutes aimed at there.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
+* The last ``make test`` of the receive and statistics changes was not run to its end: every
+  top-level test passed there but tb_pcf_rc_jitter (above); the receive tests, unit_ing_check
+  and unit_redundancy were run again after the last ingress change. The unit benches of units
+  these changes did not touch (async FIFO, buffer manager, CRC, sync engine, TT scheduler) were
+  not rerun.
 
 Not covered by a project test
 -----------------------------
