@@ -32,8 +32,9 @@ Not built or not run
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
-  top-level test passed there but tb_pcf_rc_jitter (above); the receive tests, unit_ing_check
-  and unit_redundancy were run again after the last ingress change. The unit benches of units
+  top-level test passed there but tb_pcf_rc_jitter (above) and tb_rx_vl, then on an SN rule
+  since changed back; tb_rx_vl, the other receive tests, unit_ing_check and unit_redundancy
+  were run again after the last ingress change and pass. The unit benches of units
   these changes did not touch (async FIFO, buffer manager, CRC, sync engine, TT scheduler) were
   not rerun.
 
