@@ -16,6 +16,12 @@ failures, not counted.
   port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls while
   the buffer's settle is idle; the second may be an old-bank pop meeting a frame marked moved
   at its first new-bank staging. Run once, after the last settle change.
+* tb_pcf_rc_jitter (seed 52): port 0 ``tx_octets`` reads 64 above the model at the end. In the
+  SM role the block keeps sending PCFs during the counter readback; it counts a frame when the
+  MAC reports it done, while the testbench counts it when it has left the GMII pins, and a PCF
+  (SOF 882,013 ns) was still on the pins when ``tx_octets`` was read (882,581 ns). A readback
+  race of the testbench, not a wrong count: the readback has no allowance for a frame on the
+  pins at the read.
 
 Not built or not run
 --------------------
@@ -26,10 +32,17 @@ Not built or not run
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
-* ``make test`` takes about 55 CPU-minutes (52 tests; ``.ci/run`` 12 min 36 s on 8 cores): on a
-  2-core machine about half an hour, more than the ten minutes aimed at there.
+* ``make test`` took about 55 CPU-minutes with 52 tests (``.ci/run`` 12 min 36 s on 8 cores);
+  the nine receive and statistics tests add about 9 CPU-minutes (61 tests): on a 2-core machine
+  well over half an hour, more than the ten minutes aimed at there.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
+* The last ``make test`` of the receive and statistics changes was not run to its end: every
+  top-level test passed there but tb_pcf_rc_jitter (above) and tb_rx_vl, then on an SN rule
+  since changed back; tb_rx_vl, the other receive tests, unit_ing_check and unit_redundancy
+  were run again after the last ingress change and pass. The unit benches of units
+  these changes did not touch (async FIFO, buffer manager, CRC, sync engine, TT scheduler) were
+  not rerun.
 
 Not covered by a project test
 -----------------------------

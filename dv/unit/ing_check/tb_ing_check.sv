@@ -152,7 +152,11 @@ module tb_ing_check;
     end
     if (!pass[RULE_ACT] && !pass[RULE_OLD]) begin
       v.reason = f.rule[RULE_ACT].ok ? why[RULE_ACT] : why[RULE_OLD];
-      return v;  // a rejected frame leaves the state unchanged
+      if (!fresh) begin  // a refused frame of a VL with state sets PSN (resync); B is kept
+        s.psn = f.sn;
+        ref_state[f.vl] = s;
+      end
+      return v;
     end
     v.reason = ING_OK;
     p = pass[RULE_ACT] ? RULE_ACT : RULE_OLD;
@@ -406,11 +410,13 @@ module tb_ing_check;
     // VL 5: a loss beyond MCFL after the silence is still an SN error (expired is not fresh)
     t = now_ns - 300;
     send(vl_frame(5, 16'h0105, r5, nr, t, sn5 + 4), "idle: VL 5 SN jump after 600 s");
+    sn5 = next_sn(sn5 + 4);  // the refused frame set PSN: the next one in sequence passes
     t += 1000;
     send(vl_frame(5, 16'h0105, r5, nr, t, sn5), "idle: VL 5 first good frame after 600 s");
     sn5 = next_sn(sn5);
     // B = t now: the next frame one BAG later passes at the JITTER_TOL edge, one ns early fails
     send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2 - 1, sn5), "idle: VL 5 1 ns inside BAG - JIT");
+    sn5 = next_sn(sn5);  // the sender numbers every frame
     send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2, sn5), "idle: VL 5 at BAG - JIT");
     sn5 = next_sn(sn5);
     send(vl_frame(6, 16'h0106, r6, nr, t + 2000, 1), "idle: VL 6 after 600 s, BAG 128 ms");
@@ -433,6 +439,7 @@ module tb_ing_check;
       for (int k = 0; k < 3; k++) begin
         send(vl_frame(5, 16'h0105, r5, nr, t + 1000 + longint'(k) * 1000, sn5),
              "idle: VL 5 inside its BAG after the jump");
+        sn5 = next_sn(sn5);
       end
       send(vl_frame(5, 16'h0105, r5, nr, t + MS / 2, sn5),
            "idle: VL 5 at BAG - JIT after the jump");
@@ -515,12 +522,12 @@ module tb_ing_check;
     send(vl_frame(11, 16'h030B, act, nr, t + 40_000, 14), "rules: active only, SN next");
     send(vl_frame(11, 16'h030B, act, nr, t + 50_000, 0), "rules: SN 0 restart");
     send(vl_frame(11, 16'h030B, act, nr, t + 60_000, 4), "rules: SN 4 after 0, MCFL 2");
-    send(vl_frame(11, 16'h030B, act, nr, t + 60_500, 3), "rules: SN 3 after 0 within MCFL 2");
-    send(vl_frame(11, 16'h030B, act, nr, t + 71_000, 4, 196), "rules: len 196 = MFS - 4");
-    send(vl_frame(11, 16'h030B, act, nr, t + 81_000, 5, 197), "rules: len 197 over MFS");
-    send(vl_frame(11, 16'h030B, act, old, t + 81_500, 5, 197),
+    send(vl_frame(11, 16'h030B, act, nr, t + 60_500, 5), "rules: SN 5 after the refused 4 (resync)");
+    send(vl_frame(11, 16'h030B, act, nr, t + 71_000, 6, 196), "rules: len 196 = MFS - 4");
+    send(vl_frame(11, 16'h030B, act, nr, t + 81_000, 7, 197), "rules: len 197 over MFS");
+    send(vl_frame(11, 16'h030B, act, old, t + 81_500, 8, 197),
          "rules: over active MFS, old set inside its BAG: active reason");
-    send(vl_frame(11, 16'h030B, act, old, t + 81_600, 5, 290), "rules: over both MFS");
+    send(vl_frame(11, 16'h030B, act, old, t + 81_600, 9, 290), "rules: over both MFS");
     send(vl_frame(11, 16'h040B, act, nr, t + 82_000, 77), "rules: tag change, fresh");
     send(vl_frame(11, 16'h040B, act, nr, t + 83_000, 78), "rules: new tag, inside BAG");
     send(vl_frame(11, 16'h030B, act, nr, t + 84_000, 99), "rules: old tag back, fresh");
