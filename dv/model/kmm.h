@@ -279,23 +279,38 @@ uint64_t kmm_pcf_tc_sent(uint64_t tc_static_x16, uint64_t slot, uint64_t launch)
 /* ---------------------------------------------------------------- network */
 #define KMM_NET_MAX_PEER 16
 #define KMM_NET_MAX_EV 65536
+#define KMM_NET_SWITCH (-2)          /* event dst: a frame stored in a switch, ready to leave */
+#define KMM_NET_SLEW_NS 2000.0       /* a peer slews each clock correction over this time */
 
 enum { KMM_PEER_ES, KMM_PEER_ECHO, KMM_PEER_SM, KMM_PEER_CM };
 
 /* A frame in flight on the network. t is the start of frame at the receiving port (global ns),
- * dst is the receiver: -1 the block, else a peer index. */
+ * dst is the receiver: -1 the block, else a peer index; KMM_NET_SWITCH: t is when the frame
+ * is ready to leave switch ch (stored and switched), t_in its start at the switch input. */
 typedef struct {
-  uint64_t t;
+  uint64_t t, t_in;
   int ch, dst, src, err, lane4;
   int64_t tc_x16_add;               /* transparent clock added on the path */
   kmm_frame_t f;
 } kmm_net_ev_t;
+
+/* A peer's local clock: local = t (1 + ppm 1e-6) + offset_ns + off + the part of slew done. */
+typedef struct {
+  double off, slew, slew_t0;
+} kmm_clock_t;
+
+typedef struct {                    /* an IN a synchronizing peer holds for its cycle */
+  uint32_t ic, membership;
+  double perm;                      /* permanence point, the peer's local ns */
+  int src;
+} kmm_net_in_t;
 
 typedef struct {
   int kind, ch_mask;
   uint64_t mac;
   double ppm;                       /* local clock offset */
   int64_t offset_ns;
+  kmm_clock_t clk;
   /* ES / SM traffic */
   uint32_t membership;
   uint8_t prio;
@@ -303,6 +318,14 @@ typedef struct {
   int vl, cls, sn, len;
   uint32_t echo_delay;
   uint64_t rx_count;
+  /* SM: sync 1 corrects its clock each cycle from the INs it hears (the block's rule: most
+   * membership bits, then one value, mean or median); faulty 1 keeps it out of global time */
+  int sync, faulty;
+  int nin;
+  kmm_net_in_t in[KMM_NET_MAX_PEER];
+  int64_t eval_ic;                  /* next cycle whose window close it judges */
+  uint64_t corrections;
+  double corr_max;
   /* compression master: the INs of one integration cycle collected until cm_close */
   int cm_n;
   uint32_t cm_ic;
@@ -310,6 +333,14 @@ typedef struct {
   int64_t cm_perm_x16[KMM_NET_MAX_PEER];
   uint64_t cm_src[KMM_NET_MAX_PEER];
   uint64_t cm_sent;
+  /* compression master with cm_delay > 0: compressed point from the permanence points of the
+   * INs of a cycle inside the observation window (period) after the first, sent at that point
+   * plus cm_delay on its own clock, which it corrects by the compressed point */
+  uint32_t cm_delay;
+  double cm_first;                  /* local ns */
+  uint32_t cm_mem;
+  double cm_pts[KMM_NET_MAX_PEER];
+  uint64_t cm_late;                 /* compressed INs that left after their due time */
   int64_t quiet_from, quiet_to;     /* SM: no IN for integration cycles in [from, to) */
   uint64_t ic_jump_at;              /* SM: from this global time its INs carry ic + ic_jump */
   uint32_t ic_jump;
@@ -328,8 +359,12 @@ typedef struct {
   int nev;
   kmm_net_ev_t *ev;                 /* pending deliveries, sorted by t */
   uint64_t delivered_to_es, forwarded;
+  /* egress ports of each switch (a peer index; the block at KMM_NET_MAX_PEER): FIFO, busy
+   * until this global time (frame and IFG); the wait is in the transparent clock */
+  uint64_t port_free[KMM_MAX_CH][KMM_NET_MAX_PEER + 1];
+  uint64_t queued, queue_wait_max;
   /* the peers' schedule: INs with permanence at ic x ic_dur + expected_pit (global ns) */
-  uint32_t ic_dur, max_tx_delay, expected_pit, precision;
+  uint32_t ic_dur, max_tx_delay, expected_pit, precision, sm_dispatch;
   int es_pcf_check;                 /* judge the block's INs at the SM and CM peers */
   uint64_t es_pcf_n, es_pcf_out;    /* judged, out of schedule */
   double es_pcf_dev_max;            /* ns */
@@ -342,13 +377,21 @@ int kmm_net_add_peer(kmm_net_t *n, const kmm_peer_t *p);
 void kmm_net_from_es(kmm_net_t *n, int ch, const kmm_frame_t *f, uint64_t t);
 /* a peer sends f on ch at global time t (start of frame on its link) */
 void kmm_net_peer_send(kmm_net_t *n, int peer, int ch, const kmm_frame_t *f, uint64_t t, int err);
-/* run periodic peers up to global time now */
+/* run switches and periodic peers up to global time now */
 void kmm_net_run(kmm_net_t *n, uint64_t now);
 /* next frame for the block on ch due by now; returns 1 and fills ev */
 int kmm_net_to_es(kmm_net_t *n, int ch, uint64_t now, kmm_net_ev_t *ev);
 void kmm_net_insert(kmm_net_t *n, const kmm_net_ev_t *e);
-/* frame f of a peer arriving at a switch input at t; forward toward dst */
+/* frame f of a peer arriving at a switch input at t: ready to leave (stored and switched) */
 uint64_t kmm_net_switch_out(const kmm_net_t *n, int ch, int len, uint64_t t_in);
+/* a peer's local time at global time t, and back */
+double kmm_peer_local(const kmm_peer_t *p, double t);
+double kmm_peer_global(const kmm_peer_t *p, double local);
+/* global time: the mean of the clocks of the SMs not marked faulty (simulation time when no
+ * SM has a clock of its own) */
+double kmm_net_global(const kmm_net_t *n, double t);
+/* a compression master with a delay on ch: INs of SMs and the block go to it alone */
+int kmm_net_cm_on(const kmm_net_t *n, int ch);
 
 #ifdef __cplusplus
 }

@@ -1,5 +1,6 @@
 /* Reference-model self-test: known cases worked by hand from the specification, called over DPI
  * from kmm_selftest_tb.sv. Also writes a pcap for the tshark decode check. */
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -446,6 +447,7 @@ static void test_permanence_order(void) {
   kmm_peer_t sm = {.kind = KMM_PEER_ES, .ch_mask = 1, .mac = 0xA};
   int k = kmm_net_add_peer(&net, &sm);
   kmm_net_peer_send(&net, k, 0, &fa, 1000, 0);
+  kmm_net_run(&net, 100000);
   kmm_net_ev_t ev;
   CHECK(kmm_net_to_es(&net, 0, 100000, &ev), "PCF reaches the block");
   kmm_pcf_t q;
@@ -516,6 +518,131 @@ static void test_compression(void) {
         "compressed IN: membership 0x%x ic %u", p.membership, p.ic);
   CHECK(perm == (11015ll << 16), "compressed permanence point %.2f ns, the mean 11015",
         (double)perm / 65536.0);
+  kmm_net_free(&net);
+}
+
+
+/* Two INs 10 ns apart into one switch egress port: the second waits for the first (frame and
+ * IFG) and the wait is in its transparent clock, so the permanence points stay 10 ns apart. */
+static void test_switch_queue(void) {
+  kmm_net_t net;
+  kmm_net_init(&net, 1, CT, 0xFFFF, 0);
+  net.rate[0] = KMM_RATE_10G;
+  net.max_tx_delay = 10000;
+  kmm_peer_t a = {.kind = KMM_PEER_ES, .ch_mask = 1, .mac = 0xA};
+  kmm_peer_t b = {.kind = KMM_PEER_ES, .ch_mask = 1, .mac = 0xB};
+  int ka = kmm_net_add_peer(&net, &a), kb = kmm_net_add_peer(&net, &b);
+  kmm_pcf_t p = {.ic = 3, .membership = 1, .domain = 0, .type = KMM_PCF_IN};
+  kmm_frame_t fa, fb;
+  kmm_pcf_build(&fa, CT, 0xFFFF, 0xA, &p);
+  p.membership = 2;
+  kmm_pcf_build(&fb, CT, 0xFFFF, 0xB, &p);
+  kmm_net_peer_send(&net, ka, 0, &fa, 1000, 0);
+  kmm_net_peer_send(&net, kb, 0, &fb, 1010, 0);
+  kmm_net_run(&net, 100000);
+  kmm_net_ev_t e1, e2;
+  int got = kmm_net_to_es(&net, 0, 100000, &e1) && kmm_net_to_es(&net, 0, 100000, &e2);
+  CHECK(got, "both INs reach the block");
+  if (!got) return;
+  kmm_pcf_t q1, q2;
+  kmm_pcf_parse(&e1.f, &q1);
+  kmm_pcf_parse(&e2.f, &q2);
+  uint64_t slot = kmm_wire_ns(KMM_RATE_10G, 64);  // preamble, frame and IFG: 68 ns
+  CHECK(e2.t - e1.t == slot, "second IN leaves one frame slot after the first (%llu ns)",
+        (unsigned long long)(e2.t - e1.t));
+  int64_t p1 = ((int64_t)(e1.t - 50) << 16) - (int64_t)q1.tc;
+  int64_t p2 = ((int64_t)(e2.t - 50) << 16) - (int64_t)q2.tc;
+  CHECK(p2 - p1 == (10 << 16), "queueing delay in tc: points %.2f ns apart",
+        (double)(p2 - p1) / 65536.0);
+  CHECK(net.queued == 1 && net.queue_wait_max == slot - 10, "one frame queued %llu ns",
+        (unsigned long long)net.queue_wait_max);
+  kmm_net_free(&net);
+}
+
+/* A compression master with a delay: INs of the block (1000) and a peer (1030) of cycle 0
+ * compress to their mean permanence point 11,015; the compressed IN leaves at 11,015 + 2,000 and
+ * is permanent at the block at 23,015 with the union of the memberships; the SMs' own INs go
+ * to the compression master only. */
+static void test_compression_delay(void) {
+  kmm_net_t net;
+  kmm_net_init(&net, 1, CT, 0xFFFF, 0);
+  net.max_tx_delay = 10000;
+  net.ic_dur = 20000;
+  net.sm_dispatch = 1000;
+  net.precision = 40;
+  kmm_peer_t cm = {.kind = KMM_PEER_CM, .ch_mask = 1, .mac = 0x31, .prio = 7, .period = 500,
+                   .cm_delay = 2000};
+  kmm_peer_t sm = {.kind = KMM_PEER_ES, .ch_mask = 1, .mac = 0x21};
+  kmm_net_add_peer(&net, &cm);
+  int k = kmm_net_add_peer(&net, &sm);
+  kmm_frame_t f;
+  kmm_pcf_t p = {.ic = 0, .membership = 4, .domain = 0, .type = KMM_PCF_IN};
+  kmm_pcf_build(&f, CT, 0xFFFF, 0x01, &p);
+  kmm_net_from_es(&net, 0, &f, 1000);
+  p.membership = 1;
+  kmm_pcf_build(&f, CT, 0xFFFF, 0x21, &p);
+  kmm_net_peer_send(&net, k, 0, &f, 1030, 0);
+  kmm_net_ev_t ev;
+  int found = 0, raw = 0;
+  for (uint64_t t = 0; t < 60000; t += 100) {
+    kmm_net_run(&net, t);
+    while (kmm_net_to_es(&net, 0, t, &ev)) {
+      if (ev.src == 0) found = 1;
+      else raw++;
+      if (found) break;
+    }
+    if (found) break;
+  }
+  CHECK(found && raw == 0, "only the compressed IN reaches the block (%d raw)", raw);
+  if (!found) return;
+  kmm_pcf_parse(&ev.f, &p);
+  int64_t perm = ((int64_t)ev.t << 16) + (10000ll << 16) - (int64_t)p.tc - (50ll << 16);
+  CHECK(p.membership == 5 && p.ic == 0 && p.prio == 7, "compressed IN: membership 0x%x",
+        p.membership);
+  CHECK(perm == (23015ll << 16), "compressed IN permanent at %.2f ns, 11015 + 2000 + 10000",
+        (double)perm / 65536.0);
+  kmm_net_free(&net);
+}
+
+/* Two synchronizing SMs at +80 and -60 ppm hear each other's INs: each corrects by the mean of
+ * its own point and the other's, so they stay within one cycle's drift (2.8 ns) of each other,
+ * and global time, their mean, runs at their mean rate (+10 ppm). */
+static void test_peer_sync(void) {
+  kmm_net_t net;
+  kmm_net_init(&net, 1, CT, 0xFFFF, 0);
+  net.rate[0] = KMM_RATE_10G;
+  net.max_tx_delay = 10000;
+  net.ic_dur = 20000;
+  net.sm_dispatch = 1000;
+  net.expected_pit = 11000;
+  net.precision = 40;
+  net.sw_delay[0] = 800;
+  kmm_peer_t a = {.kind = KMM_PEER_SM, .ch_mask = 1, .mac = 0xA, .ppm = 80.0, .membership = 1,
+                  .period = 20000, .phase = 1000, .sync = 1};
+  kmm_peer_t b = a;
+  b.mac = 0xB;
+  b.membership = 2;
+  b.ppm = -60.0;
+  kmm_net_add_peer(&net, &a);
+  kmm_net_add_peer(&net, &b);
+  double worst = 0.0;
+  for (uint64_t t = 0; t < 2000000; t += 100) {
+    kmm_net_run(&net, t);
+    kmm_net_ev_t ev;
+    while (kmm_net_to_es(&net, 0, t, &ev)) {
+    }
+    if (t > 200000 && t % 20000 == 12000) {  // after each correction has slewed in
+      double d = kmm_peer_local(&net.peer[0], (double)t) - kmm_peer_local(&net.peer[1], (double)t);
+      if (fabs(d) > worst) worst = fabs(d);
+    }
+  }
+  CHECK(net.peer[0].corrections > 90 && net.peer[1].corrections > 90,
+        "both SMs correct every cycle (%llu, %llu)", (unsigned long long)net.peer[0].corrections,
+        (unsigned long long)net.peer[1].corrections);
+  CHECK(worst < 4.0, "the SMs' clocks stay within %.2f ns of each other", worst);
+  double g = kmm_net_global(&net, 2000000.0);
+  CHECK(fabs(g - 2000000.0 * (1.0 + 10e-6)) < 5.0, "global time runs at the mean rate (%.1f)",
+        g - 2000000.0);
   kmm_net_free(&net);
 }
 
@@ -605,6 +732,9 @@ int kmm_selftest_run(const char *pcap_path) {
   test_correction();
   test_pcf_launch();
   test_compression();
+  test_switch_queue();
+  test_compression_delay();
+  test_peer_sync();
   test_echo_peer();
   test_pcap(pcap_path);
   printf("kmm selftest: %d checks, %d errors\n", checks, errors);

@@ -163,6 +163,7 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.sync_after = 100;
   tb.sc.cand_perm = -1;
   tb.sc.expect_ic = -1;
+  tb_syncchk_init();
   // TT start-of-frame limits: the specification's 16 ns (XGMII) and 24 ns (GMII); MII has no
   // stated target, one MII cycle plus one core cycle is used
   tb.tol_tt[KMM_RATE_10G] = 16.0;
@@ -188,6 +189,7 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.net.max_tx_delay = tb.cfg.max_tx_delay;
   tb.net.expected_pit = tb.cfg.expected_pit;
   tb.net.precision = tb.cfg.precision;
+  tb.net.sm_dispatch = tb.cfg.sm_dispatch;
   qsort(tb.host, (size_t)tb.nhost, sizeof(tb.host[0]), cmp_host);
   qsort(tb.netf, (size_t)tb.nnet, sizeof(tb.netf[0]), cmp_net);
   kmm_cfg_t run = tb.cfg;
@@ -226,7 +228,8 @@ static void start_reset(void) {
 }
 
 /* ---------------------------------------------------------------- phases */
-static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int err_at, int rate) {
+static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int err_at, int rate,
+                      double t_model) {
   tb_phyq_t *q = &tb.phyq[ch];
   if (q->n >= TB_PHYQ) {
     tb_error("receive PHY queue of ch%d full: stimulus too dense", ch);
@@ -238,6 +241,8 @@ static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int e
   e->lane4 = lane4;
   e->err_at = err_at;
   e->rate = rate;
+  e->t_model = t_model;
+  e->sfd_pred = 0.0;
 }
 
 static void run_traffic(void) {
@@ -251,7 +256,7 @@ static void run_traffic(void) {
       tb_partner_send(n->ch, &due, &rate, n->f.len);
       due += tb.net.link_delay[n->ch];
     }
-    phyq_push(n->ch, due, &n->f, n->lane4, n->err_at, rate);
+    phyq_push(n->ch, due, &n->f, n->lane4, n->err_at, rate, -1.0);
   }
   // network model: peers and switches; times there are global (simulation) ns
   kmm_net_run(&tb.net, (uint64_t)tb.now_sim);
@@ -265,7 +270,7 @@ static void run_traffic(void) {
         tb_partner_send(ch, &due, &rate, ev.f.len);
         due += tb.net.link_delay[ch];
       }
-      phyq_push(ch, due, &ev.f, ev.lane4, ev.err ? 14 : -1, rate);
+      phyq_push(ch, due, &ev.f, ev.lane4, ev.err ? 14 : -1, rate, (double)ev.t);
     }
   kmm_es_advance(&tb.es, (uint64_t)tb.now_dut);
   tb_commit_poll();
@@ -273,14 +278,16 @@ static void run_traffic(void) {
   tb_poll_tick();
 }
 
-/* Synchronized time (integration cycle, position) against the network's global time, which
- * is simulation time: the peer SMs start integration cycle k at k x IC_DUR. */
+/* Synchronized time (integration cycle, position) against the network's global time: the mean
+ * of the peer SMs' clocks, on which they start integration cycle k at k x IC_DUR (simulation
+ * time when they have no clocks of their own). */
 static void sync_measure(double sim_ns, double dut_ns, int ic_valid, unsigned ic_num,
                          long long ic_start) {
   if (tb.sc.on && !ic_valid && tb.sc.prev_ic_valid) tb.sync_first_ic = -1;  // a new integration
   if (!ic_valid || tb.phase < TB_P_RUN) return;
   if (tb.sc.ic_jump && ic_num >= tb.sc.ic_jump) ic_num -= tb.sc.ic_jump;  // the network's jump
   double sync = (double)ic_num * (double)tb.cfg.ic_dur + (dut_ns - (double)ic_start);
+  double global = kmm_net_global(&tb.net, sim_ns);
   if (tb.sync_first_ic < 0) {
     tb.sync_first_ic = ic_num;
     printf("tb: integrated at %.0f ns on cycle %u\n", sim_ns, ic_num);
@@ -289,10 +296,10 @@ static void sync_measure(double sim_ns, double dut_ns, int ic_valid, unsigned ic
   }
   tb.sync_last_time = sync;
   if (tb.sync_trace && ic_num != (unsigned)tb.sync_ic_last)
-    printf("tb: cycle %u sync error %.1f ns\n", ic_num, sync - sim_ns);
+    printf("tb: cycle %u sync error %.1f ns\n", ic_num, sync - global);
   tb.sync_ic_last = (int)ic_num;
   if ((int64_t)ic_num - tb.sync_first_ic < tb.sync_after) return;
-  double err = sync - sim_ns;
+  double err = sync - global;
   if (fabs(err) > tb.sync_err_max) tb.sync_err_max = fabs(err);
   tb.sync_err_sum += err;
   tb.sync_samples++;
@@ -305,6 +312,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb.now_dut = dut_ns;
   if (tb.cfg.role != KMM_ROLE_FREE) sync_measure(sim_ns, dut_ns, ic_valid, (unsigned)ic_num, ic_start);
   tb_pcfchk_tick(ic_valid, (uint32_t)ic_num, (double)ic_start);
+  tb_syncchk_tick(ic_valid);
   if (tb.host_sync && !tb.host_synced && ic_valid && tb.sync_first_ic >= 0 &&
       (int64_t)ic_num - tb.sync_first_ic >= tb.host_sync) {
     // host stimulus times count from the start of the next integration cycle
@@ -410,6 +418,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
         tb_txchk_be_dropped();
         if (tb.check_counters) tb_readback();
         tb_commit_readback();
+        tb_syncchk_readback();
       }
       break;
     }
@@ -486,7 +495,8 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
 
 /* The PHY model of the configured rate takes the next due frame; the others stay idle. A frame
  * the partner sent at a given rate goes to that rate's model. */
-int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, int *lane4, int *err_at) {
+int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, double sample_sim, int *lane4,
+                      int *err_at) {
   tb_phyq_t *q = &tb.phyq[ch];
   if (q->n == 0 || tb.phy_busy[ch]) return 0;
   tb_phyq_ent_t *e = &q->e[q->head];
@@ -494,6 +504,7 @@ int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, int *lane4, int *err_at) 
   if (e->due > dut_ns) return 0;
   tb.phy_cur[ch] = *e;
   tb.phy_cur[ch].rate = rate;
+  tb_syncchk_lag(&tb.phy_cur[ch], rate, sample_sim);
   q->head = (q->head + 1) % TB_PHYQ;
   q->n--;
   tb.phy_busy[ch] = 1;
@@ -510,6 +521,7 @@ int km_tb_phy_rx_byte(int ch, int i) {
 void km_tb_phy_rx_sfd(int ch, int rate, double sfd_sim, double sfd_dut) {
   tb_phyq_ent_t *e = &tb.phy_cur[ch];
   double byte_ns = (double)kmm_byte_time_ps(rate) / 1000.0;
+  tb_syncchk_sfd(e, ch, sfd_sim);
   pcap_frame(ch, 1, sfd_sim - 7.0 * byte_ns, &e->f);
   if (tb.in_reset_grace || tb_phy_rx_stale(ch, rate, sfd_dut)) return;
   int cut = tb_phy_rx_cut(ch, rate, sfd_dut, e->f.len);
@@ -536,6 +548,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_order_final();
   tb_phy_final();
   tb_sc_final();
+  tb_syncchk_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

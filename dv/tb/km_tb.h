@@ -37,6 +37,8 @@ typedef struct {                    /* a frame waiting for a channel's receive P
   double due;                       /* DUT ns */
   int lane4, err_at;
   int rate;                         /* adapter that gets it; -1 the active rate at the time */
+  double t_model;                   /* sim ns of its SOF at the pins in the network model; <0 none */
+  double sfd_pred;                  /* sim ns its SFD is due at, once the PHY took it */
   kmm_frame_t f;
 } tb_phyq_ent_t;
 
@@ -46,7 +48,7 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_SYNC };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -150,6 +152,34 @@ typedef struct {
   uint64_t enable_at;               /* opt enable_at: sim ns before which CTRL.EN stays 0 */
 } tb_sc_t;
 
+/* Synchronization checks (km_tb_syncchk.c): status at the end, losses of the cycle counters,
+ * host corrections, and the PHY lag that joins the transparent clock of network PCFs. */
+#define TB_MAX_HOST_CORR 16
+typedef struct {
+  int check_status;                 /* read SYNC_MEMBERSHIP and SYNC_EVENTS at the end */
+  uint32_t expect_membership;       /* opt expect_membership; 0 not checked */
+  int expect_integrations;          /* opt expect_integrations; -1 not checked */
+  int expect_cliques;               /* opt expect_cliques; -1 not checked */
+  int min_cliques;                  /* opt min_cliques: at least this many clique events */
+  int ic_losses, prev_ic_valid, ic_seen;
+  int max_ic_losses;                /* opt max_ic_losses; -1 not checked */
+  double sync_tol;                  /* opt sync_tol: |mean error| limit, ns; 0 none */
+  uint32_t int_window;              /* reg int_window: 0 not written */
+  /* host corrections: opt host_corr <ns> at <ns after the first sync sample> */
+  int ncorr, corr_next;
+  int64_t corr_val[TB_MAX_HOST_CORR];
+  uint64_t corr_at[TB_MAX_HOST_CORR];
+  int corr_active;                  /* -1 none: the correction being followed */
+  double corr_base, corr_start_time, corr_settle;
+  uint64_t corr_cycle0;
+  double corr_prev_time;
+  uint64_t corr_prev_cycle;
+  int corr_done;
+  double corr_step_max;
+  double lag_min, lag_max, lag_sum;  /* PHY lag of network-model PCFs, ns */
+  uint64_t lag_n;
+} tb_syncchk_t;
+
 /* Counter reads under load (opt ctr_poll <reads in flight>) [R5]. */
 typedef struct {
   int on, next_vl, next_k;
@@ -221,6 +251,7 @@ typedef struct {
   tb_commit_state_t cm;
   tb_sc_t sc;
   tb_poll_t poll;
+  tb_syncchk_t sy;
 } tb_t;
 
 extern tb_t tb;
@@ -239,6 +270,7 @@ int tb_sb_pending(double now_dut);  /* expectations not yet met and not yet over
 void tb_sb_final(void);
 void tb_sb_be_absent(void);         /* pending BE deliveries are lost: account them */
 uint32_t tb_rand(void);
+double km_tb_clock_ppm(int seed, int id);  /* -100 .. +100 ppm from the seed */
 void tb_commit_poll(void);          /* issue due commits and their status reads */
 void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data);
 void tb_pcf_seen(int ch, int rate, const kmm_frame_t *f, double sfd_dut);
@@ -280,6 +312,18 @@ void tb_sc_pcf(int ch, int rate, const kmm_frame_t *f, double sfd_dut);
 void tb_sc_tick(int cc_valid, unsigned cc_num, long long cc_start, int ic_valid, unsigned ic_num,
                 long long ic_start);
 void tb_sc_final(void);
+void tb_syncchk_init(void);
+int tb_syncchk_opt(const char *name, const char *line);  /* 1: a sync-check option */
+int tb_syncchk_reg(const char *name, const char *val);   /* 1: int_window or slew_max */
+void tb_syncchk_program(void);      /* registers the case adds to the sync set */
+void tb_syncchk_tick(int ic_valid);
+void tb_syncchk_readback(void);
+void tb_syncchk_read_done(const tb_wb_tag_t *t, uint32_t data);
+void tb_syncchk_final(void);
+/* a network PCF leaves the PHY model lag ns after the model has it at the pins: the lag joins
+ * its transparent clock, as a switch egress would count it */
+void tb_syncchk_lag(tb_phyq_ent_t *e, int rate, double sample_sim);
+void tb_syncchk_sfd(const tb_phyq_ent_t *e, int ch, double sfd_sim);
 void tb_poll_tick(void);            /* counter reads while traffic runs */
 void tb_poll_read_done(const tb_wb_tag_t *t, uint32_t data);
 

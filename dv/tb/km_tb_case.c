@@ -168,6 +168,7 @@ int tb_load_case(const char *path) {
       tb.cm.commit_lead = (uint32_t)strtoul(b, NULL, 0);
     } else if (!strcmp(kind, "reg") && !strcmp(a, "transition")) {
       tb.cm.transition = (uint32_t)strtoul(b, NULL, 0);
+    } else if (!strcmp(kind, "reg") && tb_syncchk_reg(a, b)) {
     } else if (!strcmp(kind, "reg")) {
       set_reg(c, a, b);
     } else if (!strcmp(kind, "bank")) {
@@ -296,15 +297,18 @@ int tb_load_case(const char *path) {
         p.kind = KMM_PEER_ECHO;
         p.echo_delay = (uint32_t)strtoul(d, NULL, 0);
       } else if (!strcmp(a, "cm")) {
-        // peer cm <mask> <mac> <window ns> <priority>: compresses the INs of each cycle
+        // peer cm <mask> <mac> <window ns> <priority> [delay=<ns>]: compresses the INs of each
+        // cycle; with a delay it sends at the compressed point plus the delay on its own clock
         unsigned long long window = 0;
         unsigned prio = 0;
         sscanf(line, "%*s %*s %*s %*s %llu %u", &window, &prio);
         p.kind = KMM_PEER_CM;
         p.period = window;
         p.prio = (uint8_t)prio;
+        p.cm_delay = (uint32_t)kv_num(line, "delay", 0);
       } else if (!strcmp(a, "sm")) {
-        // peer sm <mask> <mac> <membership> <priority> <dispatch offset> [ppm]
+        // peer sm <mask> <mac> <membership> <priority> <dispatch offset> [ppm] [sync=1]
+        // [faulty=1]: a faulty SM stays out of global time
         unsigned membership = 0, prio = 0;
         unsigned long long phase = 0;
         double ppm = 0.0;
@@ -318,6 +322,8 @@ int tb_load_case(const char *path) {
         p.ic_jump = (uint32_t)kv_num(line, "jump", 0);  // from jump_at (global ns) on [S4]
         p.ic_jump_at = kv_num(line, "jump_at", 0);
         if (p.ic_jump) tb.sc.ic_jump = p.ic_jump;
+        p.sync = (int)kv_num(line, "sync", 0);
+        p.faulty = (int)kv_num(line, "faulty", 0);
       } else {
         // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
         unsigned vl_id = 0;
@@ -331,6 +337,14 @@ int tb_load_case(const char *path) {
           p.len = len;
         }
       }
+      const char *osc = kv(line, "ppm");
+      if (osc && !strncmp(osc, "seed", 4)) {  // its own oscillator, +-100 ppm from the seed
+        p.ppm = km_tb_clock_ppm((int)tb.seed, 100 + tb.net.npeer);
+        printf("tb: peer %d (%s) at %+.2f ppm\n", tb.net.npeer, a, p.ppm);
+      } else if (osc) {
+        p.ppm = strtod(osc, NULL);
+      }
+      p.sync = p.kind == KMM_PEER_CM ? 0 : p.sync;
       kmm_net_add_peer(&tb.net, &p);
     } else if (!strcmp(kind, "switch")) {
       int ch = atoi(a);
@@ -369,7 +383,8 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;
       else if (!strcmp(a, "enable_at")) tb.sc.enable_at = v;
       else if (!strcmp(a, "ctr_poll")) tb.poll.on = (int)v;
-      else tb_error("case: unknown option %s", a);
+      else if (tb_syncchk_opt(a, line)) {
+      } else tb_error("case: unknown option %s", a);
     } else {
       tb_error("case line %d: unknown record %s", lineno, kind);
     }

@@ -91,6 +91,7 @@ package km_tb_dpi_pkg;
     input  int  ch,
     input  int  rate,
     input  real dut_ns,
+    input  real sample_sim,
     output int  lane4,
     output int  err_at
   );

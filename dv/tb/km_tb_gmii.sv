@@ -89,7 +89,7 @@ module km_tb_gmii #(
     int len;
     int lane4;
     int err_at;
-    len = km_tb_phy_rx_poll(CH, RATE, dut_now(), lane4, err_at);
+    len = km_tb_phy_rx_poll(CH, RATE, dut_now(), $realtime + PHY_NS / 2.0, lane4, err_at);
     if (len == 0) return;
     frame_open = 1;
     for (int i = 0; i < PREAMBLE_55; i++) push_byte(1'b1, 8'h55);

@@ -56,6 +56,7 @@ void tb_program(void) {
   tb_wb_write(KM_PRECISION, c->precision);
   tb_wb_write(KM_SM_DISPATCH, c->sm_dispatch);
   tb_wb_write(KM_EXPECTED_PIT, c->expected_pit);
+  tb_syncchk_program();
   tb_wb_write(KM_LEAD, c->lead);
   tb_wb_write(KM_HOL_TIMEOUT, c->hol_timeout);
   for (int r = 0; r < KMM_NUM_RATE; r++) {
@@ -146,6 +147,10 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
   }
   if (t->kind == TB_RD_POLL) {
     tb_poll_read_done(t, data);
+    return;
+  }
+  if (t->kind == TB_RD_SYNC) {
+    tb_syncchk_read_done(t, data);
     return;
   }
   if (t->kind >= TB_RD_COMMIT) {
