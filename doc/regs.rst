@@ -34,6 +34,8 @@ A request gets exactly one ACK or ERR, in order. ERR (read data 0, nothing writt
 * a window write with ``wb_sel_i`` other than 0xF;
 * a write to BANK while CTRL.EN = 1 or while the shadow bank is locked;
 * a write of a reserved code: rate 3 in any RATE field, ROLE 3 in SYNC_CTRL;
+* a CTRL or SYNC_CTRL write that enables the sync engine as SM or SC with a failing
+  configuration check (SYNC_CFG[2:0], below);
 * a write to windows 1-3 or RATE, or a COMMIT write with START = 1, while the shadow bank is
   locked (COMMIT_STATUS.LOCKED); reads of windows 1-3 are served;
 * a table-bus request that no owner acknowledges within 16 core cycles.
@@ -116,10 +118,37 @@ offset          name                access  fields                              
 0x1D8           SYNC_MEMBERSHIP     RO      last selected in-schedule membership         –
 0x1DC           SYNC_LAST_CORR      RO      last correction, signed ns                   –
 0x1E0           SYNC_EVENTS         RO      [15:0] clique events, [31:16] integrations   –
+0x1E4           INT_WINDOW          RW      [23:0] integration window; 0 the first IN    0
+0x1E8           MEMB_IGNORE         RW      membership bits of no configured SM          0
+0x1EC           SYNC_CFG            RO      configuration checks, below                  –
 ==============  ==================  ======  ===========================================  ==========
 
 Rate index r: 0 10G, 1 1G, 2 100M. HOST_CORR reads back the last value written. SYNC_STATE:
 0 integrate, 1 listen, 2 CS wait, 3 CA wait, 4 sync, 5 stable, 6 free.
+
+INT_WINDOW above ``IC_DUR − PRECISION − 64`` acts as that bound (a whole cycle, recommended);
+after a clique restart the next integration always uses the bound. MEMB_IGNORE bits are masked
+off every membership before it is counted. Bounds and the integration rule: ``units/sync.rst``.
+
+SYNC_CFG (recomputed within 4 core cycles of a register write; the enabled channels are CH_EN
+at the active-bank rates):
+
+===  ==============  ====================================================================
+bit  name            set when
+===  ==============  ====================================================================
+0    FRAME           an enabled channel c at rate r has MAX_TX_DELAY < PCF frame time(r) +
+                     WIRE_DELAY[c] + RX_DELAY[c][r] + 200 (frame 5,200 / 520 / 52 ns at
+                     100M / 1G / 10G: SFD and 64 bytes)
+1    PIT_LOW         EXPECTED_PIT < PRECISION + 64
+2    PIT_HIGH        EXPECTED_PIT + PRECISION + 64 >= IC_DUR
+3    WINDOW_CLAMPED  INT_WINDOW above its bound (information)
+4    ASYNC_MINORITY  THRESHOLDS.ASYNC not 0 and at most half the counted membership bits
+                     (32 − bits of MEMB_IGNORE) (information)
+===  ==============  ====================================================================
+
+A write that enables the engine as SM or SC while any of SYNC_CFG[2:0] is set gets ERR and
+changes nothing: a CTRL write with EN = 1 while ROLE is SM or SC, and a SYNC_CTRL write of
+ROLE SM or SC while EN = 1. Write the timing registers before CTRL.EN.
 
 Transmit scheduling
 ~~~~~~~~~~~~~~~~~~~

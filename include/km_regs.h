@@ -107,6 +107,14 @@
 #define KM_SYNC_EVENTS_CLIQUE_MASK 0x0000FFFFu
 #define KM_SYNC_EVENTS_INTEG_SHIFT 16
 #define KM_SYNC_EVENTS_INTEG_MASK 0xFFFF0000u
+#define KM_INT_WINDOW          0x1E4u      /* [23:0] ns; 0: integrate on the first IN */
+#define KM_MEMB_IGNORE         0x1E8u      /* membership bits not counted */
+#define KM_SYNC_CFG            0x1ECu      /* RO; bits 0-2 refuse enabling as SM or SC */
+#define KM_SYNC_CFG_FRAME      (1u << 0)
+#define KM_SYNC_CFG_PIT_LOW    (1u << 1)
+#define KM_SYNC_CFG_PIT_HIGH   (1u << 2)
+#define KM_SYNC_CFG_WINDOW_CLAMPED (1u << 3)
+#define KM_SYNC_CFG_ASYNC_MINORITY (1u << 4)
 
 /* Rate index r of the per-rate registers */
 #define KM_R_10G               0u

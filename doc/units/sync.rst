@@ -27,7 +27,9 @@ km_sync_log    last PERM_LOG released PCFs for the host
 km_sync_tx     dispatch time, tc per port and rate, slots to the schedulers
 km_sync_select per-cycle selection, 1/2/3 correction, clique membership counts
 km_sync_rate   PI rate loop, INC trim
-km_sync_proto  state machine, protocol timer, origin, status (below)
+km_sync_proto  state machine, protocol timer, CA origin, status (below)
+km_sync_integ  integration window, best candidate, origin with one-cycle catch-up
+km_sync_cfg    configuration checks (SYNC_CFG) and the clamped integration window
 ============== ==============================================================================
 
 Acceptance and permanence
@@ -38,17 +40,28 @@ domain, type 1 (IN), 2 (CS) or 3 (CA), and ``tc / 2^16 <= max_tx_delay`` [S10]; 
 ``pcf_rx`` or ``pcf_drop`` per channel. Then, in integer ns (the tc fraction is dropped)::
 
   perm = rx_ns + max_tx_delay − (tc + wire_delay[ch] + rx_delay[ch][rate])
+  count = bits set in (membership & ~memb_ignore)
 
-computed over four stages, the 64-bit add in two halves.
+computed over four stages, the 64-bit add in two halves; the count (0-32) rides with the PCF.
+The permanence point must follow the PCF's arrival in the queue: SYNC_CFG.FRAME checks
+``max_tx_delay >= frame(rate) + wire_delay + rx_delay + 200`` on each enabled channel
+(``regs.rst``). That bound holds for tc = 0; a PCF whose tc leaves less than that margin is
+released as soon as it is queued, still with its own permanence point.
 
 The queue takes one candidate per cycle, channels in rotation. A candidate whose channel and
-type are already queued replaces the entry only if it wins (IN: higher sync priority; CS, CA:
+type are already queued replaces the entry only if it wins (IN: higher key, below; CS, CA:
 earlier permanence point), as a remove and an insert in two cycles; otherwise it is dropped.
 Entries stay sorted by permanence point; the head is released when local time reaches it, one
 per cycle, before any insert. At most 3 x NUM_CH entries exist, so the queue cannot overflow.
 
 Each release gets ``position = perm − ic_start`` and ``deviation = position − expected_pit``
 (signed ns). In schedule: IN, cycle number = current ic_num, ``|deviation| <= precision``.
+Needs ``precision + 64 <= expected_pit`` (SYNC_CFG.PIT_LOW): an IN up to precision early then
+has its permanence point after its own cycle start.
+
+Key of an IN, used by the queue, integration and the per-channel slot alike:
+``{count, sync priority}``, compared as one number; on equal keys the earlier-released IN
+stays (the queue releases one PCF per cycle, so release order is total).
 
 Permanence log (KM_TBL_SYNC)
 ----------------------------
@@ -97,6 +110,8 @@ state / event    behaviour
 LISTEN (SM)      timer = now + coldstart_timeout (own value per SM [S9]); a released CA restarts
                  it (not silence). Timeout: CS request, CS_WAIT. CS: CS_WAIT, CSO from that CS
                  (the SM answers with CA at the same time as the sender). IN: integrate.
+                 While the integration window is open (in LISTEN, CS_WAIT, CA_WAIT) CS and CA are
+                 dropped and timeouts are ignored: an IN takes precedence.
 CS_WAIT (SM)     the first CS released in the wait (own echo or foreign; permanence order makes
                  it the earliest) sets CSO end = its permanence point + cs_offset. Until a CS is
                  seen the deadline is now + lead + max_tx_delay + cs_offset (own CS not echoed).
@@ -105,10 +120,47 @@ CA_WAIT (SM)     the first CA released sets CAO end = its permanence point + ca_
                  origin ic 0 at that deadline, SYNC. No CA within listen_timeout: LISTEN. IN:
                  integrate.
 INTEGRATE (SC)   IN: integrate. CS and CA are ignored.
-integrate        origin ic = PCF ic, start = perm − expected_pit [S6]; SYNC
+integrate        integration window (below); origin from the best IN [S6]; SYNC
 SYNC, STABLE     SM sends IN every cycle; selection and correction below; clique detection
 FREE             nothing sent, no time control
 ================ ===============================================================================
+
+Integration (``km_sync_integ``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An IN with count 0 is never a candidate. The first candidate released in an integrating state
+(SC INTEGRATE; SM LISTEN, CS_WAIT, CA_WAIT) opens a window of W ns; each candidate released in
+it replaces the held one if its key is higher. The window closes on the first cycle whose local
+time, taken at the comparison stage (a fixed delay after release), is past the first
+candidate's + W; then the node integrates on the held candidate::
+
+  start = perm − expected_pit;  ic = PCF ic
+  if now − start >= ic_dur: start += ic_dur, ic += 1      (one compare, one add: the cycle
+                                                           wholly passed during the window)
+
+Then SYNC, as before: the IN of a passed dispatch is not sent, and the first judged cycle end is
+the third pulse after the origin.
+
+* W = min(INT_WINDOW, ic_dur − precision − 64), registered from the registers. At the bound the
+  window spans a whole cycle less the margin, so every master's IN of one cycle is seen once
+  and no master's next one is. INT_WINDOW 0 integrates on the first candidate.
+* After a clique restart the next window is always the bound: a faulty master that leads the
+  good ones by more than INT_WINDOW captures the node only once.
+* Window and candidate are cleared on reset, disable, role change, integration, a CA start and
+  any exit from the integrating states.
+
+Why: the reference document (TTEthernet: Theory, Concepts and Applications, Clock
+Synchronization Principles, "Membership – Clock Quality") has a node select the best source as
+the PCF with the maximum membership of all PCFs received; sync priority only orders masters of
+equal membership. Integration and the per-cycle slot use the same key.
+
+Fault hypothesis: masters and compression masters are fail-silent or timing-faulty with no more
+counted membership bits than the good source. A master that claims more bits than the good
+one (masking with MEMB_IGNORE counts only configured SMs, but a plausible lie wins), or a
+timing-faulty one with equal bits in a two-channel system, cannot be told from one vote and is
+listed in ``known_issues.rst``. Clique detection restarts on a minority source unless
+``async_threshold`` exceeds its bits: set it above half the configured SMs
+(SYNC_CFG.ASYNC_MINORITY flags it).
 
 CS and CA go through the CS/CA request port of the transmit path (dispatch at the first time at
 least ``lead`` ahead at which every enabled channel's line is free). All SMs that see the same
@@ -117,7 +169,8 @@ CA start cycle 0 at the same CAO deadline; set ``expected_pit = sm_dispatch + ma
 Selection and correction (``km_sync_select``)
 
 * An IN released in SYNC/STABLE that is in schedule (eval) takes its channel's slot if the slot
-  is empty or its sync priority is higher: at most one IN per channel enters selection [S10].
+  is empty or its key is higher (count first, then sync priority): at most one IN per channel
+  enters selection [S10].
   Slots clear at every cycle start.
 * At the window close, ``ic_start + expected_pit + precision + 64 ns`` (release and pipeline
   latency), the slots with the most membership bits are selected; with ``c = −deviation``:
@@ -144,7 +197,7 @@ whole ns, so the trim dithers by one integral step, 2^(10 − ki) units.
 Clique detection at each cycle end, from the third ic pulse after an origin (the origin's own
 pulse and the end of the partly seen cycle integrated into are not judged):
 
-* sync count = bits set in the OR of the memberships of the cycle's in-schedule INs; async count
+* sync count = bits set (MEMB_IGNORE masked off) in the OR of the memberships of the cycle's in-schedule INs; async count
   = the same over INs released out of schedule (wrong cycle number or outside the window).
 * ``async_threshold != 0`` and async count ≥ ``async_threshold``: restart (SM: LISTEN, SC:
   INTEGRATE), ``origin_clear``. 0 switches the test off.
@@ -177,5 +230,4 @@ global time after 100 integration cycles. SM startup and clique detection are co
 unit bench only.
 
 Not built: reaction to CS or CA in SYNC/STABLE (ignored); STABLE behaviour beyond riding over
-one cycle below threshold; integration on the best of several INs (the first released IN
-integrates, clique detection corrects a wrong choice later); sub-ns correction resolution.
+one cycle below threshold; sub-ns correction resolution; voting across three channels.

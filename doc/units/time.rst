@@ -19,8 +19,8 @@ Time. Each cycle ``time += INC + slew``, INC = 2 ns + rate_adj (2^-24 ns). The l
 cycle later, and the low half is delayed once, so the broadcast pair is always consistent.
 slew_max < 1 ns and INC >= 1.5 ns: time never steps backward.
 
-Corrections. Two pending terms in sign and magnitude (one's complement, short by 2^-24 ns when
-negative): the sync term, overwritten by every ``corr_vld`` [S3], drains first; the host term
+Corrections. Two pending terms in sign and exact magnitude (2^-24 ns; the sync term comes as
+ns × 2^16, the host term as ns, both registered once before loading): the sync term, overwritten by every ``corr_vld`` [S3], drains first; the host term
 (``host_corr`` on ``host_corr_we``) drains when the sync term is idle. A host write replaces
 whatever of the previous host correction is not yet applied. Each cycle a term gives at most
 ``slew_max``; a 24-bit subtract per cycle. ``slew_max`` 0 never drains.
