@@ -185,6 +185,8 @@ package km_pkg;
     logic [31:0]                          listen_timeout;    // ns
     logic [31:0]                          cs_offset;      // CSO, ns
     logic [31:0]                          ca_offset;      // CAO, ns
+    logic [23:0]                          int_window;     // integration window, ns; 0: first IN
+    logic [31:0]                          memb_ignore;    // membership bits not counted
     logic [5:0]                           sync_threshold;
     logic [5:0]                           async_threshold;
     logic [4:0]                           pi_kp_shift;
@@ -504,6 +506,7 @@ package km_pkg;
     logic signed [31:0] last_corr;                  // ns
     logic [15:0]        clique_events;
     logic [15:0]        integrations;
+    logic [4:0]         cfg_err;                    // SYNC_CFG: frame, pit low/high, window, async
   } km_sync_status_t;
 
   typedef struct packed {

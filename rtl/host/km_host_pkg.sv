@@ -86,6 +86,9 @@ package km_host_pkg;
   localparam logic [15:0] R_SYNC_MEMBERSHIP = 16'h01D8;
   localparam logic [15:0] R_SYNC_LAST_CORR = 16'h01DC;
   localparam logic [15:0] R_SYNC_EVENTS = 16'h01E0;
+  localparam logic [15:0] R_INT_WINDOW = 16'h01E4;
+  localparam logic [15:0] R_MEMB_IGNORE = 16'h01E8;
+  localparam logic [15:0] R_SYNC_CFG = 16'h01EC;
   localparam logic [15:0] R_LEAD = 16'h0200;
   localparam logic [15:0] R_HOL_TIMEOUT = 16'h0204;
   localparam logic [15:0] R_LAUNCH_COMP = 16'h0210;  // + 4 * rate

@@ -199,6 +199,8 @@ module km_host_regs
       R_LISTEN_TIMEOUT:    rdata = regs_q.listen_timeout;
       R_CS_OFFSET:         rdata = regs_q.cs_offset;
       R_CA_OFFSET:         rdata = regs_q.ca_offset;
+      R_INT_WINDOW:        rdata[23:0] = regs_q.int_window;
+      R_MEMB_IGNORE:       rdata = regs_q.memb_ignore;
       R_THRESHOLDS: begin
         rdata[5:0]  = regs_q.sync_threshold;
         rdata[13:8] = regs_q.async_threshold;
@@ -247,6 +249,10 @@ module km_host_regs
         read_only    = 1'b1;
         rdata[15:0]  = sync_status_i.clique_events;
         rdata[31:16] = sync_status_i.integrations;
+      end
+      R_SYNC_CFG: begin
+        read_only  = 1'b1;
+        rdata[4:0] = sync_status_i.cfg_err;
       end
       R_LEAD:              rdata[15:0] = regs_q.lead;
       R_HOL_TIMEOUT:       rdata = regs_q.hol_timeout;
@@ -335,6 +341,14 @@ module km_host_regs
     end
   end
 
+  localparam int SYNC_CFG_REFUSE_W = 3;  // SYNC_CFG bits that refuse enabling: frame, pit
+  logic sync_cfg_bad;
+  assign sync_cfg_bad = |sync_status_i.cfg_err[SYNC_CFG_REFUSE_W-1:0];
+
+  function automatic logic role_synced(km_role_e role);
+    return role == KM_ROLE_SM || role == KM_ROLE_SC;
+  endfunction
+
   // writes that are refused: read-only, bank switch while enabled, locked shadow, reserved codes
   always_comb begin
     write_bad = read_only_dec_q;
@@ -349,6 +363,17 @@ module km_host_regs
       end
     end
     if (acc_off_i == R_SYNC_CTRL && merged[ROLE_W-1:0] == ROLE_RESERVED) write_bad = 1'b1;
+    // the sync engine is not enabled as SM or SC on a configuration that fails its checks
+    if (sync_cfg_bad) begin
+      if (acc_off_i == R_CTRL && merged[0] && !regs_q.en && role_synced(regs_q.role)) begin
+        write_bad = 1'b1;
+      end
+      if (acc_off_i == R_SYNC_CTRL && regs_q.en && role_synced(
+              km_role_e'(merged[ROLE_W-1:0])
+          ) && km_role_e'(merged[ROLE_W-1:0]) != regs_q.role) begin
+        write_bad = 1'b1;
+      end
+    end
   end
 
   assign acc_err_o   = !hit_dec_q || (acc_we_i && write_bad);
@@ -385,6 +410,8 @@ module km_host_regs
       R_LISTEN_TIMEOUT:    regs_nxt.listen_timeout = merged;
       R_CS_OFFSET:         regs_nxt.cs_offset = merged;
       R_CA_OFFSET:         regs_nxt.ca_offset = merged;
+      R_INT_WINDOW:        regs_nxt.int_window = merged[23:0];
+      R_MEMB_IGNORE:       regs_nxt.memb_ignore = merged;
       R_THRESHOLDS: begin
         regs_nxt.sync_threshold  = merged[5:0];
         regs_nxt.async_threshold = merged[13:8];
