@@ -40,6 +40,7 @@ module km_sync_engine
         .rst_n         (rst_n),
         .sync_domain_i (host_all_regs_i.sync_domain),
         .max_tx_delay_i(host_all_regs_i.max_tx_delay),
+        .memb_ignore_i (host_all_regs_i.memb_ignore),
         .wire_delay_i  (host_all_regs_i.wire_delay[c]),
         .rx_delay_i    (host_all_regs_i.rx_delay[c]),
         .pcf_vld_i     (ing_sync_pcf_vld_i[c]),
@@ -97,6 +98,27 @@ module km_sync_engine
       .tbus_rsp_o(sync_host_tbus_o)
   );
 
+  // ---------------------------------------------------------------- configuration checks
+  logic            [ 4:0] cfg_err;
+  logic            [31:0] win_max;
+  logic            [31:0] win;
+  km_sync_status_t        proto_status;
+
+  km_sync_cfg u_cfg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .regs_i   (host_all_regs_i),
+      .rate_i   (host_all_rate_i),
+      .cfg_err_o(cfg_err),
+      .win_max_o(win_max),
+      .win_o    (win)
+  );
+
+  always_comb begin
+    sync_all_status_o         = proto_status;
+    sync_all_status_o.cfg_err = cfg_err;
+  end
+
   // ---------------------------------------------------------------- protocol and transmit
   logic         tx_in_req;
   sync_tx_req_e tx_uns_req;
@@ -106,13 +128,15 @@ module km_sync_engine
       .clk           (clk),
       .rst_n         (rst_n),
       .regs_i        (host_all_regs_i),
+      .win_i         (win),
+      .win_max_i     (win_max),
       .time_i        (time_all_time_i),
       .eval_vld_i    (eval_vld),
       .eval_i        (eval),
       .tctl_o        (sync_time_ctl_o),
       .tx_in_req_o   (tx_in_req),
       .tx_uns_req_o  (tx_uns_req),
-      .status_o      (sync_all_status_o),
+      .status_o      (proto_status),
       .state_change_o(sync_host_irq_change_o)
   );
 

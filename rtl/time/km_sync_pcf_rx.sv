@@ -8,6 +8,7 @@ module km_sync_pcf_rx
     input  logic                            rst_n,
     input  logic       [         7:0]       sync_domain_i,
     input  logic       [        31:0]       max_tx_delay_i,
+    input  logic       [        31:0]       memb_ignore_i,
     input  logic       [        15:0]       wire_delay_i,
     input  logic       [NUM_RATE-1:0][15:0] rx_delay_i,
     input  logic                            pcf_vld_i,
@@ -21,6 +22,8 @@ module km_sync_pcf_rx
 
   localparam int TC_FRAC_W = 16;
   localparam int DELTA_W = 34;  // max_tx_delay - tc - delays, signed
+  localparam int NIB_W = 4;  // 0..8 bits of one membership byte
+  localparam int MEMB_BYTES = 4;
 
   typedef logic signed [DELTA_W-1:0] delta_t;
 
@@ -46,10 +49,21 @@ module km_sync_pcf_rx
   assign accept_a1 = (a1_q.f.domain == sync_domain_i) && type_ok && tc_ok;
 
   // ---------------------------------------------------------------- a2: partial sums
-  logic              a2_vld_q;
-  km_pcf_rx_t        a2_q;
-  logic       [31:0] a2_margin_q;  // max_tx_delay - tc, >= 0
-  logic       [16:0] a2_delays_q;  // wire + rx delay
+  logic                                   a2_vld_q;
+  km_pcf_rx_t                             a2_q;
+  logic       [          31:0]            a2_margin_q;  // max_tx_delay - tc, >= 0
+  logic       [          16:0]            a2_delays_q;  // wire + rx delay
+  logic       [MEMB_BYTES-1:0][NIB_W-1:0] a2_nib_q;  // counted membership bits per byte
+  logic       [MEMB_BYTES-1:0][NIB_W-1:0] nib;
+
+  always_comb begin
+    for (int b = 0; b < MEMB_BYTES; b++) begin
+      nib[b] = '0;
+      for (int i = 0; i < 8; i++) begin
+        nib[b] = nib[b] + NIB_W'(a1_q.f.membership[8*b+i] && !memb_ignore_i[8*b+i]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,30 +82,35 @@ module km_sync_pcf_rx
       a2_q        <= a1_q;
       a2_margin_q <= max_tx_delay_i - tc_ns[31:0];
       a2_delays_q <= 17'(wire_delay_i) + 17'(rx_delay_i[a1_q.rate]);
+      a2_nib_q    <= nib;
     end
   end
 
   // ---------------------------------------------------------------- a3: delta
-  logic       a3_vld_q;
-  km_pcf_rx_t a3_q;
-  delta_t     a3_delta_q;
+  logic                        a3_vld_q;
+  km_pcf_rx_t                  a3_q;
+  delta_t                      a3_delta_q;
+  logic       [MEMB_CNT_W-1:0] a3_cnt_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) a3_vld_q <= 1'b0;
     else a3_vld_q <= a2_vld_q;
   end
   always_ff @(posedge clk) begin
     if (a2_vld_q) begin
-      a3_q       <= a2_q;
+      a3_q <= a2_q;
       a3_delta_q <= delta_t'({2'b00, a2_margin_q}) - delta_t'({17'd0, a2_delays_q});
+      a3_cnt_q   <= (MEMB_CNT_W'(a2_nib_q[0]) + MEMB_CNT_W'(a2_nib_q[1]))
+          + (MEMB_CNT_W'(a2_nib_q[2]) + MEMB_CNT_W'(a2_nib_q[3]));
     end
   end
 
   // ---------------------------------------------------------------- a4, a5: 64-bit add in halves
-  logic              a4_vld_q;
-  km_pcf_rx_t        a4_q;
-  logic       [31:0] a4_lo_q;
-  logic              a4_carry_q;
-  logic       [31:0] a4_delta_hi_q;  // sign extension of delta
+  logic                        a4_vld_q;
+  km_pcf_rx_t                  a4_q;
+  logic       [          31:0] a4_lo_q;
+  logic                        a4_carry_q;
+  logic       [          31:0] a4_delta_hi_q;  // sign extension of delta
+  logic       [MEMB_CNT_W-1:0] a4_cnt_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) a4_vld_q <= 1'b0;
     else a4_vld_q <= a3_vld_q;
@@ -99,6 +118,7 @@ module km_sync_pcf_rx
   always_ff @(posedge clk) begin
     if (a3_vld_q) begin
       a4_q <= a3_q;
+      a4_cnt_q <= a3_cnt_q;
       {a4_carry_q, a4_lo_q} <= 33'(a3_q.rx_ns[31:0]) + 33'(a3_delta_q[31:0]);
       a4_delta_hi_q <= {{(64 - DELTA_W) {a3_delta_q[DELTA_W-1]}}, a3_delta_q[DELTA_W-1:32]};
     end
@@ -122,7 +142,8 @@ module km_sync_pcf_rx
           pcf_type: a4_q.f.pcf_type,
           prio: a4_q.f.prio,
           ic: a4_q.f.ic,
-          membership: a4_q.f.membership
+          membership: a4_q.f.membership,
+          cnt: a4_cnt_q
       };
     end
   end

@@ -1,6 +1,6 @@
 // Permanence queue: registers sorted on insert by permanence point, at most one PCF per channel
-// and type (IN: highest sync priority, CS/CA: earliest point), 3 x NUM_CH entries [S5]. The head
-// is released when local time reaches its permanence point.
+// and type (IN: highest membership count then priority, CS/CA: earliest point), 3 x NUM_CH
+// entries [S5]. The head is released when local time reaches its permanence point.
 module km_sync_perm
   import km_pkg::*;
   import km_sync_pkg::*;
@@ -43,35 +43,43 @@ module km_sync_perm
   assign in_rdy_o = grant;
 
   // ---------------------------------------------------------------- queue operation
-  logic               head_due;
-  logic   [DEPTH-1:0] match;
-  logic               has_match;
-  logic               keep_old;
-  logic   [      7:0] old_prio;
-  km_ns_t             old_perm;
-  logic               do_pop;
-  logic               do_remove;
-  logic               do_insert;
-  logic               do_discard;
+  logic                    head_due;
+  logic   [     DEPTH-1:0] match;
+  logic                    has_match;
+  logic                    keep_old;
+  logic   [           7:0] old_prio;
+  logic   [MEMB_CNT_W-1:0] old_cnt;
+  km_ns_t                  old_perm;
+  logic                    do_pop;
+  logic                    do_remove;
+  logic                    do_insert;
+  logic                    do_discard;
 
   assign head_due = vld_q[0] && km_time_ge(now_i, ent_q[0].perm_ns);
 
   always_comb begin
     match    = '0;
     old_prio = '0;
+    old_cnt  = '0;
     old_perm = '0;
     for (int i = 0; i < DEPTH; i++) begin
       if (vld_q[i] && (ent_q[i].ch == cand_q.ch) && (ent_q[i].pcf_type == cand_q.pcf_type)) begin
         match[i] = 1'b1;
         old_prio = ent_q[i].prio;
+        old_cnt  = ent_q[i].cnt;
         old_perm = ent_q[i].perm_ns;
       end
     end
   end
 
   assign has_match = |match;
-  // IN: the higher sync priority stays (a tie keeps the first); CS, CA: the earlier point stays
-  assign keep_old = (cand_q.pcf_type == PCF_IN) ? (old_prio >= cand_q.prio) : km_time_ge(
+  // IN: the higher key stays (membership count, then priority; a tie keeps the first);
+  // CS, CA: the earlier point stays
+  assign keep_old = (cand_q.pcf_type == PCF_IN) ? (sync_in_key(
+      old_cnt, old_prio
+  ) >= sync_in_key(
+      cand_q.cnt, cand_q.prio
+  )) : km_time_ge(
       cand_q.perm_ns, old_perm
   );
 

@@ -4,14 +4,23 @@ package km_sync_pkg;
 
   typedef logic [TCMP_W-1:0] sync_tcmp_t;
 
+  localparam int MEMB_CNT_W = 6;  // 0..32 membership bits
+
+  // Key of an IN: membership count first, then sync priority; a tie keeps the earlier IN
+  function automatic logic [MEMB_CNT_W+7:0] sync_in_key(logic [MEMB_CNT_W-1:0] cnt,
+                                                        logic [7:0] prio);
+    return {cnt, prio};
+  endfunction
+
   // An accepted PCF waiting for its permanence point
   typedef struct packed {
-    km_ns_t      perm_ns;     // permanence point, local time
-    km_ch_t      ch;
-    logic [3:0]  pcf_type;
-    logic [7:0]  prio;
-    logic [31:0] ic;
-    logic [31:0] membership;
+    km_ns_t                perm_ns;     // permanence point, local time
+    km_ch_t                ch;
+    logic [3:0]            pcf_type;
+    logic [7:0]            prio;
+    logic [31:0]           ic;
+    logic [31:0]           membership;
+    logic [MEMB_CNT_W-1:0] cnt;         // bits set in membership, ignored bits masked off
   } sync_pcf_t;
 
   // A released PCF with its place in the integration cycle

@@ -4,17 +4,19 @@ module km_sync_proto
   import km_pkg::*;
   import km_sync_pkg::*;
 (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  km_regs_t        regs_i,
-    input  km_time_t        time_i,
-    input  logic            eval_vld_i,
-    input  sync_eval_t      eval_i,
-    output km_tctl_t        tctl_o,
-    output logic            tx_in_req_o,    // send IN PCFs for this integration cycle
-    output sync_tx_req_e    tx_uns_req_o,   // unscheduled CS or CA
-    output km_sync_status_t status_o,
-    output logic            state_change_o
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  km_regs_t               regs_i,
+    input  logic            [31:0] win_i,          // clamped integration window
+    input  logic            [31:0] win_max_i,      // its bound
+    input  km_time_t               time_i,
+    input  logic                   eval_vld_i,
+    input  sync_eval_t             eval_i,
+    output km_tctl_t               tctl_o,
+    output logic                   tx_in_req_o,    // send IN PCFs for this integration cycle
+    output sync_tx_req_e           tx_uns_req_o,   // unscheduled CS or CA
+    output km_sync_status_t        status_o,
+    output logic                   state_change_o
 );
 
   localparam int CORR_FRAC_W = 16;
@@ -25,7 +27,6 @@ module km_sync_proto
 
   // ---------------------------------------------------------------- events
   logic           restart;  // disabled or role changed: back to the role's first state
-  logic           rx_in;
   logic           rx_cs;
   logic           rx_ca;
   logic           in_sync;
@@ -49,10 +50,43 @@ module km_sync_proto
   end
 
   assign restart = !regs_i.en || (regs_i.role != role_q) || !en_q;
-  assign rx_in   = eval_vld_i && (eval_i.pcf.pcf_type == PCF_IN);
   assign rx_cs   = eval_vld_i && (eval_i.pcf.pcf_type == PCF_CS);
   assign rx_ca   = eval_vld_i && (eval_i.pcf.pcf_type == PCF_CA);
   assign in_sync = (state_q == KM_SS_SYNC) || (state_q == KM_SS_STABLE);
+
+  // ---------------------------------------------------------------- integration window
+  logic integrating;
+  logic integ_busy;
+  logic integ_done;
+  logic integ_open;
+  logic full_win_q;  // after a clique restart the next window is the bound
+  logic integ_org_vld;
+  logic [31:0] integ_org_ic;
+  km_ns_t integ_org_start;
+
+  assign integrating = !restart && ((state_q == KM_SS_INTEGRATE) || (state_q == KM_SS_LISTEN)
+      || (state_q == KM_SS_CS_WAIT) || (state_q == KM_SS_CA_WAIT));
+
+  km_sync_integ u_integ (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_i        (time_i),
+      .ic_dur_i      (regs_i.ic_dur),
+      .expected_pit_i(regs_i.expected_pit),
+      .win_i         (win_i),
+      .win_max_i     (win_max_i),
+      .full_i        (full_win_q),
+      .open_ok_i     (integrating),
+      .restart_i     (restart),
+      .eval_vld_i    (eval_vld_i),
+      .eval_i        (eval_i),
+      .busy_o        (integ_busy),
+      .done_o        (integ_done),
+      .open_o        (integ_open),
+      .org_vld_o     (integ_org_vld),
+      .org_ic_o      (integ_org_ic),
+      .org_start_o   (integ_org_start)
+  );
 
   // ---------------------------------------------------------------- selection and correction
   logic               sel_corr_vld;
@@ -68,6 +102,7 @@ module km_sync_proto
       .time_i         (time_i),
       .expected_pit_i (regs_i.expected_pit),
       .precision_i    (regs_i.precision),
+      .memb_ignore_i  (regs_i.memb_ignore),
       .active_i       (in_sync && !restart),
       .eval_vld_i     (eval_vld_i),
       .eval_i         (eval_i),
@@ -191,11 +226,14 @@ module km_sync_proto
     end else begin
       unique case (state_q)
         KM_SS_INTEGRATE: begin
-          if (rx_in) integrate = 1'b1;
+          if (integ_done) integrate = 1'b1;
         end
+        // an open integration window takes precedence: CS, CA and timeouts wait on it
         KM_SS_LISTEN: begin
-          if (rx_in) begin
+          if (integ_done) begin
             integrate = 1'b1;
+          end else if (integ_busy) begin
+            state_nxt = state_q;
           end else if (rx_cs) begin
             // a foreign CS: answer with CA at CSO after it, with the sender
             state_nxt = KM_SS_CS_WAIT;
@@ -209,8 +247,10 @@ module km_sync_proto
           end
         end
         KM_SS_CS_WAIT: begin
-          if (rx_in) begin
+          if (integ_done) begin
             integrate = 1'b1;
+          end else if (integ_busy) begin
+            state_nxt = state_q;
           end else if (rx_cs && !cs_seen_q) begin
             tmr_load = TMR_PERM_CSO;  // the earliest CS, own echo or foreign [S9]
           end else if (timer_due) begin
@@ -220,8 +260,10 @@ module km_sync_proto
           end
         end
         KM_SS_CA_WAIT: begin
-          if (rx_in) begin
+          if (integ_done) begin
             integrate = 1'b1;
+          end else if (integ_busy) begin
+            state_nxt = state_q;
           end else if (rx_ca && !ca_seen_q) begin
             tmr_load = TMR_PERM_CAO;
           end else if (timer_due && ca_seen_q) begin
@@ -276,6 +318,7 @@ module km_sync_proto
       judge_pend_q    <= 1'b0;
       clique_events_q <= '0;
       integrations_q  <= '0;
+      full_win_q      <= 1'b0;
       uns_req_q       <= SYNC_TX_NONE;
       in_req_q        <= 1'b0;
     end else begin
@@ -300,6 +343,10 @@ module km_sync_proto
       else if (cycle_end_vld) judge_pend_q <= 1'b0;
       if (!restart && (clique_async || clique_sync)) clique_events_q <= clique_events_q + 1'b1;
       if (integrate || ca_start) integrations_q <= integrations_q + 1'b1;
+      if (restart || integrate || ca_start) full_win_q <= 1'b0;
+      else if (in_sync && (clique_async || (clique_sync && state_q == KM_SS_SYNC))) begin
+        full_win_q <= 1'b1;
+      end
       uns_req_q <= cs_req ? SYNC_TX_CS : (ca_req ? SYNC_TX_CA : SYNC_TX_NONE);
       // SM sends IN on every integration cycle once synchronized
       in_req_q  <= in_sync && !restart && (regs_i.role == KM_ROLE_SM) && time_i.ic_pulse;
@@ -312,48 +359,21 @@ module km_sync_proto
   assign tx_in_req_o    = in_req_q;
 
   // ---------------------------------------------------------------- origin [S6]
-  // integrate: ic_start = permanence point - expected_pit, ic from the PCF (64-bit subtract in
-  // halves); CA start: ic 0 at the CAO deadline
-  logic          org_pend_q;
-  logic          org_hi_q;
-  logic          org_vld_q;
-  km_ns_t        org_start_q;
-  km_ns_t        org_base_q;
-  logic   [31:0] org_off_q;
-  logic   [31:0] org_ic_q;
-  logic   [31:0] org_lo_q;
-  logic          org_borrow_q;
+  // integrate: from km_sync_integ; CA start: ic 0 at the CAO deadline
+  logic   org_ca_vld_q;
+  km_ns_t org_ca_start_q;
 
-  assign org_vld = org_vld_q;
+  assign org_vld = integ_org_vld || org_ca_vld_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      org_pend_q   <= 1'b0;
-      org_hi_q     <= 1'b0;
-      org_vld_q    <= 1'b0;
-      org_ca_q     <= 1'b0;
-      org_start_q  <= '0;
-      org_base_q   <= '0;
-      org_off_q    <= '0;
-      org_ic_q     <= '0;
-      org_lo_q     <= '0;
-      org_borrow_q <= 1'b0;
+      org_ca_q       <= 1'b0;
+      org_ca_vld_q   <= 1'b0;
+      org_ca_start_q <= '0;
     end else begin
-      org_hi_q  <= org_pend_q && !restart;
-      org_ca_q  <= ca_start;
-      org_vld_q <= (org_hi_q || org_ca_q) && !restart;
-      if (org_hi_q) org_start_q <= {org_base_q[63:32] - 32'(org_borrow_q), org_lo_q};
-      else if (org_ca_q) org_start_q <= tmr_end_q;
-      if (integrate) begin
-        org_pend_q <= 1'b1;
-        org_base_q <= eval_i.pcf.perm_ns;
-        org_off_q  <= regs_i.expected_pit;
-        org_ic_q   <= eval_i.pcf.ic;
-      end else begin
-        org_pend_q <= 1'b0;
-      end
-      if (ca_start) org_ic_q <= '0;
-      if (org_pend_q) {org_borrow_q, org_lo_q} <= {1'b0, org_base_q[31:0]} - {1'b0, org_off_q};
+      org_ca_q     <= ca_start;
+      org_ca_vld_q <= org_ca_q && !restart;
+      if (org_ca_q) org_ca_start_q <= tmr_end_q;
     end
   end
 
@@ -392,9 +412,9 @@ module km_sync_proto
     tctl_o.rate_adj     = rate_adj;
     tctl_o.corr_vld     = corr_vld_q;
     tctl_o.corr         = 40'(corr_ns_q) <<< CORR_FRAC_W;
-    tctl_o.origin_vld   = org_vld_q;
-    tctl_o.origin_ic    = org_ic_q;
-    tctl_o.origin_start = org_start_q;
+    tctl_o.origin_vld   = org_vld;
+    tctl_o.origin_ic    = integ_org_vld ? integ_org_ic : '0;
+    tctl_o.origin_start = integ_org_vld ? integ_org_start : org_ca_start_q;
     tctl_o.origin_clear = clear_q;
     tctl_o.sync_ok      = in_sync;
   end
@@ -418,7 +438,8 @@ module km_sync_proto
           membership: membership_q,
           last_corr: last_corr_q,
           clique_events: clique_events_q,
-          integrations: integrations_q
+          integrations: integrations_q,
+          cfg_err: '0
       };
 
   // fields of the broadcast structs not used here

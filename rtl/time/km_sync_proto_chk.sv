@@ -17,7 +17,9 @@ module km_sync_proto_chk
     input logic                  in_req,
     input logic                  sel_corr_vld,
     input logic signed    [31:0] sel_corr_ns,
-    input logic                  judge
+    input logic                  judge,
+    input logic                  integ_open,
+    input logic                  integ_done
 );
 
   logic chk_rst;
@@ -82,6 +84,16 @@ module km_sync_proto_chk
   ));
   a_judge_in_sync :
   assert property (@(posedge clk) disable iff (chk_rst) judge |-> in_sync);
+  // the integration window exists only in the integrating states, and ends in integration
+  a_window_state :
+  assert property (@(posedge clk) disable iff (chk_rst)
+      integ_open |-> state inside {KM_SS_INTEGRATE, KM_SS_LISTEN, KM_SS_CS_WAIT, KM_SS_CA_WAIT});
+  a_window_no_uns :
+  assert property (@(posedge clk) disable iff (chk_rst) integ_open |=> uns_req == SYNC_TX_NONE);
+  a_window_done :
+  assert property (@(posedge clk) disable iff (chk_rst) integ_done |=> state == KM_SS_SYNC || $past(
+      restart
+  ));
   // the trim is clamped symmetrically
   a_rate_range :
   assert property (@(posedge clk) disable iff (chk_rst)
@@ -91,6 +103,8 @@ module km_sync_proto_chk
   cover property (@(posedge clk) disable iff (chk_rst) state == KM_SS_STABLE);
   c_ca_wait :
   cover property (@(posedge clk) disable iff (chk_rst) state == KM_SS_CA_WAIT);
+  c_window_sm :
+  cover property (@(posedge clk) disable iff (chk_rst) integ_open && state != KM_SS_INTEGRATE);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -108,5 +122,7 @@ bind km_sync_proto km_sync_proto_chk u_chk (
     .in_req      (tx_in_req_o),
     .sel_corr_vld(sel_corr_vld),
     .sel_corr_ns (sel_corr_ns),
-    .judge       (judge)
+    .judge       (judge),
+    .integ_open  (integ_open),
+    .integ_done  (integ_done)
 );

@@ -1,4 +1,5 @@
-// Per integration cycle: best in-schedule IN per channel, selection by membership count and the
+// Per integration cycle: best in-schedule IN per channel (key: membership count, then sync
+// priority), selection by membership count and the
 // 1/2/3 correction (value, mean, median) at the close of the acceptance window; in-schedule and
 // out-of-schedule membership counts for clique detection at the cycle end.
 module km_sync_select
@@ -10,6 +11,7 @@ module km_sync_select
     input  km_time_t           time_i,
     input  logic        [31:0] expected_pit_i,
     input  logic        [15:0] precision_i,
+    input  logic        [31:0] memb_ignore_i,    // bits not counted
     input  logic               active_i,         // SYNC or STABLE
     input  logic               eval_vld_i,
     input  sync_eval_t         eval_i,
@@ -22,7 +24,7 @@ module km_sync_select
 );
 
   localparam int NUM_SLOT = 3;  // the 1/2/3 rule; channels above NUM_CH stay empty
-  localparam int CNT_W = 6;  // 0..32 membership bits
+  localparam int CNT_W = MEMB_CNT_W;
   localparam int NIB_W = 4;  // 0..8 bits of one membership byte
   localparam int MEMB_BYTES = 4;
   // releases reach the slots a few cycles after their permanence point; late PCFs a bit later
@@ -37,24 +39,17 @@ module km_sync_select
   } slot_t;
 
   // ---------------------------------------------------------------- p1: split popcount, -deviation
-  logic                                    p1_vld_q;
-  logic                                    p1_sched_q;
-  km_ch_t                                  p1_ch_q;
-  logic        [           7:0]            p1_prio_q;
-  logic signed [          31:0]            p1_corr_q;
-  logic        [          31:0]            p1_memb_q;
-  logic        [MEMB_BYTES-1:0][NIB_W-1:0] p1_nib_q;
-  logic                                    rx_in;
-  logic        [MEMB_BYTES-1:0][NIB_W-1:0] nib;
+  logic                    p1_vld_q;
+  logic                    p1_sched_q;
+  km_ch_t                  p1_ch_q;
+  logic        [      7:0] p1_prio_q;
+  logic signed [     31:0] p1_corr_q;
+  logic        [     31:0] p1_memb_q;
+  logic        [CNT_W-1:0] p1_cnt_q;
+  logic        [     31:0] p1_counted_q;  // membership, ignored bits off
+  logic                    rx_in;
 
   assign rx_in = eval_vld_i && (eval_i.pcf.pcf_type == PCF_IN) && active_i;
-
-  always_comb begin
-    for (int b = 0; b < MEMB_BYTES; b++) begin
-      nib[b] = '0;
-      for (int i = 0; i < 8; i++) nib[b] = nib[b] + NIB_W'(eval_i.pcf.membership[8*b+i]);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) p1_vld_q <= 1'b0;
@@ -68,7 +63,8 @@ module km_sync_select
       p1_prio_q  <= eval_i.pcf.prio;
       p1_corr_q  <= -eval_i.deviation;
       p1_memb_q  <= eval_i.pcf.membership;
-      p1_nib_q   <= nib;
+      p1_counted_q <= eval_i.pcf.membership & ~memb_ignore_i;
+      p1_cnt_q   <= eval_i.pcf.cnt;  // counted at acceptance
     end
   end
 
@@ -79,6 +75,7 @@ module km_sync_select
   logic        [      7:0] p2_prio_q;
   logic signed [     31:0] p2_corr_q;
   logic        [     31:0] p2_memb_q;
+  logic        [     31:0] p2_counted_q;
   logic        [CNT_W-1:0] p2_cnt_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,8 +90,8 @@ module km_sync_select
       p2_prio_q <= p1_prio_q;
       p2_corr_q <= p1_corr_q;
       p2_memb_q <= p1_memb_q;
-      p2_cnt_q   <= (CNT_W'(p1_nib_q[0]) + CNT_W'(p1_nib_q[1]))
-          + (CNT_W'(p1_nib_q[2]) + CNT_W'(p1_nib_q[3]));
+      p2_counted_q <= p1_counted_q;
+      p2_cnt_q <= p1_cnt_q;
     end
   end
 
@@ -141,7 +138,7 @@ module km_sync_select
   end
 
   // ---------------------------------------------------------------- per-channel slots
-  // One IN per channel enters selection: the highest sync priority, a tie keeps the first.
+  // One IN per channel enters selection: the highest key, a tie keeps the first.
   slot_t [NUM_SLOT-1:0] slot_q;
   logic  [        31:0] sync_memb_q;
   logic  [        31:0] async_memb_q;
@@ -156,7 +153,11 @@ module km_sync_select
         if (!active_i || time_i.ic_pulse) begin
           slot_q[c].vld <= 1'b0;
         end else if (p2_vld_q && p2_sched_q && (p2_ch_q == km_ch_t'(c))
-                     && (!slot_q[c].vld || (p2_prio_q > slot_q[c].prio))) begin
+                     && (!slot_q[c].vld || (sync_in_key(
+                p2_cnt_q, p2_prio_q
+            ) > sync_in_key(
+                slot_q[c].cnt, slot_q[c].prio
+            )))) begin
           slot_q[c] <= '{
               vld: 1'b1,
               cnt: p2_cnt_q,
@@ -170,8 +171,8 @@ module km_sync_select
         sync_memb_q  <= '0;
         async_memb_q <= '0;
       end else if (p2_vld_q) begin
-        if (p2_sched_q) sync_memb_q <= sync_memb_q | p2_memb_q;
-        else async_memb_q <= async_memb_q | p2_memb_q;
+        if (p2_sched_q) sync_memb_q <= sync_memb_q | p2_counted_q;
+        else async_memb_q <= async_memb_q | p2_counted_q;
       end
     end
   end

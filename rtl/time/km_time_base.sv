@@ -12,12 +12,15 @@ module km_time_base
     output km_time_t time_all_time_o
 );
   localparam int FRAC_W = 24;  // internal fraction of a ns
-  localparam int LO_W = 32;  // {ns[7:0], frac}: low half of the split add
-  localparam int HI_W = 64 + FRAC_W - LO_W;  // ns[63:8]
+  localparam int LO_W = 32;  // {ns[7:0], frac}: low part of the split add
+  localparam int MID_W = 24;  // ns[31:8]
+  localparam int HI_W = 64 + FRAC_W - LO_W - MID_W;  // ns[63:32]
   localparam int STEP_W = 26;  // INC + slew < 4 ns in 2^-24 ns
   localparam int CYC_W = 32;
   localparam int SYNC_MAG_W = 48;  // 40-bit corr (16 fraction bits) << 8
   localparam int HOST_MAG_W = 56;  // 32-bit ns << 24
+  localparam int CORR_W = 40;  // sync correction, ns x 2^16
+  localparam int HOST_W = 32;
   localparam logic [STEP_W-1:0] INC_NOM = STEP_W'(2) << FRAC_W;  // 2 ns per 500 MHz cycle
 
   typedef enum logic [1:0] {
@@ -47,10 +50,12 @@ module km_time_base
   logic                  slew_vld;
   logic                  slew_neg;
   logic     [      23:0] slew_amt;
-  logic                  corr_neg;
-  logic     [      38:0] corr_mag;
-  logic                  host_neg;
-  logic     [      30:0] host_mag;
+  logic                  corr_ld_q;
+  logic                  corr_neg_q;
+  logic     [CORR_W-1:0] corr_mag_q;
+  logic                  host_ld_q;
+  logic                  host_neg_q;
+  logic     [HOST_W-1:0] host_mag_q;
 
   assign ctl       = sync_time_ctl_i;
   assign role_free = host_all_regs_i.role == KM_ROLE_FREE;
@@ -65,11 +70,30 @@ module km_time_base
     end
   end
 
-  // One's complement magnitude: a negative term is short by 2^-24 ns, far below a time step.
-  assign corr_neg = ctl.corr[39];
-  assign corr_mag = corr_neg ? ~ctl.corr[38:0] : ctl.corr[38:0];
-  assign host_neg = host_all_regs_i.host_corr[31];
-  assign host_mag = host_neg ? ~host_all_regs_i.host_corr[30:0] : host_all_regs_i.host_corr[30:0];
+  // Exact magnitudes (two's complement negate, the most negative value included), registered
+  // once so the negate is off the slew path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_ld_q  <= 1'b0;
+      corr_neg_q <= 1'b0;
+      corr_mag_q <= '0;
+      host_ld_q  <= 1'b0;
+      host_neg_q <= 1'b0;
+      host_mag_q <= '0;
+    end else begin
+      corr_ld_q <= ctl.corr_vld;
+      host_ld_q <= host_all_regs_i.host_corr_we;
+      if (ctl.corr_vld) begin
+        corr_neg_q <= ctl.corr[CORR_W-1];
+        corr_mag_q <= ctl.corr[CORR_W-1] ? -ctl.corr : ctl.corr;
+      end
+      if (host_all_regs_i.host_corr_we) begin
+        host_neg_q <= host_all_regs_i.host_corr[HOST_W-1];
+        host_mag_q <= host_all_regs_i.host_corr[HOST_W-1] ? -host_all_regs_i.host_corr :
+            host_all_regs_i.host_corr;
+      end
+    end
+  end
 
   // Sync term first; it is overwritten by every measurement [S3] and drains within microseconds.
   km_time_slew #(
@@ -77,9 +101,9 @@ module km_time_base
   ) u_slew_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (ctl.corr_vld),
-      .load_neg_i(corr_neg),
-      .load_mag_i({1'b0, corr_mag, 8'd0}),
+      .load_i    (corr_ld_q),
+      .load_neg_i(corr_neg_q),
+      .load_mag_i({corr_mag_q, 8'd0}),
       .slew_max_i(host_all_regs_i.slew_max),
       .take_i    (1'b1),
       .busy_o    (sync_busy),
@@ -93,9 +117,9 @@ module km_time_base
   ) u_slew_host (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (host_all_regs_i.host_corr_we),
-      .load_neg_i(host_neg),
-      .load_mag_i({1'b0, host_mag, 24'd0}),
+      .load_i    (host_ld_q),
+      .load_neg_i(host_neg_q),
+      .load_mag_i({host_mag_q, 24'd0}),
       .slew_max_i(host_all_regs_i.slew_max),
       .take_i    (!sync_busy),
       .busy_o    (host_busy),
@@ -123,31 +147,47 @@ module km_time_base
   end
 
   // ---------------------------------------------------------------- time counter
-  // Low half adds the step and registers its carry; the high half takes the carry a cycle
-  // later, and the low half is delayed once so {hi_q, lo_dly_q} is consistent every cycle.
-  logic   [LO_W-1:0] lo_q;
+  // Three-part add: the low part adds the step and registers its carry, the middle (ns[31:8])
+  // takes it a cycle later and registers its own, the high part (ns[63:32]) a cycle after that.
+  // The low part is delayed twice and the middle once, so {hi_q, mid_dly_q, lo_dly2_q} is
+  // consistent every cycle. Reset starts the low part two steps ahead, so time reads 0, 2, 4 ns.
+  logic   [ LO_W-1:0] lo_q;
+  logic   [ LO_W-1:0] lo_dly_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only 16 of the 24 fraction bits are broadcast
-  logic   [LO_W-1:0] lo_dly_q;
+  logic   [ LO_W-1:0] lo_dly2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              carry_q;
-  logic   [HI_W-1:0] hi_q;
-  logic   [  LO_W:0] lo_sum;
-  km_ns_t            ns_now;
+  logic               carry_q;
+  logic   [MID_W-1:0] mid_q;
+  logic   [MID_W-1:0] mid_dly_q;
+  logic               mid_carry_q;
+  logic   [ HI_W-1:0] hi_q;
+  logic   [   LO_W:0] lo_sum;
+  logic   [  MID_W:0] mid_sum;
+  km_ns_t             ns_now;
 
-  assign lo_sum = {1'b0, lo_q} + {{(LO_W + 1 - STEP_W) {1'b0}}, step_q};
-  assign ns_now = {hi_q, lo_dly_q[LO_W-1:FRAC_W]};
+  assign lo_sum  = {1'b0, lo_q} + {{(LO_W + 1 - STEP_W) {1'b0}}, step_q};
+  assign mid_sum = {1'b0, mid_q} + (MID_W + 1)'(carry_q);
+  assign ns_now  = {hi_q, mid_dly_q, lo_dly2_q[LO_W-1:FRAC_W]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lo_q     <= LO_W'(INC_NOM);  // one step ahead of lo_dly_q from reset
-      carry_q  <= 1'b0;
-      hi_q     <= '0;
-      lo_dly_q <= '0;
+      lo_q        <= LO_W'(INC_NOM) << 1;
+      lo_dly_q    <= LO_W'(INC_NOM);
+      lo_dly2_q   <= '0;
+      carry_q     <= 1'b0;
+      mid_q       <= '0;
+      mid_dly_q   <= '0;
+      mid_carry_q <= 1'b0;
+      hi_q        <= '0;
     end else begin
-      lo_q     <= lo_sum[LO_W-1:0];
-      carry_q  <= lo_sum[LO_W];
-      hi_q     <= hi_q + HI_W'(carry_q);
-      lo_dly_q <= lo_q;
+      lo_q        <= lo_sum[LO_W-1:0];
+      carry_q     <= lo_sum[LO_W];
+      lo_dly_q    <= lo_q;
+      lo_dly2_q   <= lo_dly_q;
+      mid_q       <= mid_sum[MID_W-1:0];
+      mid_carry_q <= mid_sum[MID_W];
+      mid_dly_q   <= mid_q;
+      hi_q        <= hi_q + HI_W'(mid_carry_q);
     end
   end
 
@@ -265,7 +305,7 @@ module km_time_base
       time_q <= '0;
     end else begin
       time_q.ns <= ns_now;
-      time_q.frac <= lo_dly_q[FRAC_W-1:FRAC_W-16];
+      time_q.frac <= lo_dly2_q[FRAC_W-1:FRAC_W-16];
       time_q.ic_pulse <= origin_set || (!cycles_clear && ic_hit);
       time_q.cc_pulse <= (origin_set && origin_cc_aligned) ||
           (!cycles_clear && ic_hit && next_is_cc_q);
