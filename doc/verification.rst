@@ -817,3 +817,84 @@ copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
 its 16 jumps.
+
+Synchronization against the network model
+-----------------------------------------
+
+Cases from ``dv/tests/gen/gen_sync_net.py``, make fragment ``dv/tb/sync_net.mk``, checks in
+``dv/tb/km_tb_syncchk.c``. Network model (``kmm_net.c``), written from the clock
+synchronization section of the reference document (TTEthernet: Theory, Concepts and
+Applications, Clock Synchronization Principles: transparent clock, permanence, compression
+function, acceptance windows, membership):
+
+::
+
+  SM (own clock) ─link─► switch: store, latency, FIFO per egress port ─link─► block / peers
+                          └─ tc += wait + residence + sender's link ─┘
+  SM ──IN──► CM (own clock): points in the window after the first ─► median / mean
+             ─► IN at that point + compression delay, membership = OR ─► everyone
+
+* Switch egress: one FIFO per port (the block and each peer), busy for preamble, frame and IFG;
+  the queueing delay is in the transparent clock with the switch latency.
+* PHY lag: a network PCF starts on the receive pins a little after the model has it there (the
+  PHY model waits for its clock edge, the lane and the frame before it). The testbench predicts
+  its SFD when the PHY model takes it, adds the lag to the tc as a switch egress would (FCS
+  rebuilt) and checks the SFD against the prediction (1 ns).
+* Peer clocks: ``peer sm|cm ... ppm=seed`` draws the peer's oscillator offset from ±100 ppm on
+  the seed. ``sync=1``: the SM corrects its clock at each window close of its own cycle from the
+  in-schedule INs it hears, by the block's rule (most membership bits, then one value, mean of
+  two, median), its own IN included when no compression master is on the network; the
+  correction slews in over 2 µs. IN dispatches on whole ns put the rest in the tc.
+* Global time: the mean of the clocks of the SMs not marked ``faulty=1`` (simulation time when
+  no SM has a clock of its own); the testbench measures synchronized time against it.
+* Compression master with ``delay=<ns>``: takes the INs of SMs and the block (one per source)
+  inside its acceptance window (SM_DISPATCH + MAX_TX_DELAY ± PRECISION on its clock),
+  compresses the permanence points inside the observation window (``window`` ns after the
+  first: one value, mean of two, median of an odd count, mean of the middle two), sends the IN
+  at the compressed point plus the delay on its clock (tc: the send's rounding) with the union
+  of the memberships, and corrects its clock so the compressed point lands on its schedule. On
+  such a channel the switch gives INs of SMs and the block to the compression masters only.
+  The block's acceptance window follows the reference's: ``EXPECTED_PIT = SM_DISPATCH + 2 ×
+  MAX_TX_DELAY + delay``. Without ``delay`` the compression master is the transparent one of
+  tb_sm_dispatch (sent at its window close, no delay of its own).
+* ``step=<ns> step_at=<ns>``: the SM's clock steps at that global time.
+
+Checks (case options): ``expect_membership`` (SYNC_MEMBERSHIP at the end), ``expect_integrations``,
+``expect_cliques``, ``min_cliques`` (SYNC_EVENTS), ``max_ic_losses`` (falls of the block's
+IC_VALID after the first integration), ``sync_tol`` (mean error), ``reg int_window``; in the
+free role ``opt host_corr <ns> <at>`` writes HOST_CORR when the previous term is done and checks
+that time − 2 ns × core cycle moves by exactly that value (2^-16 ns probe), by at most
+SLEW_MAX per cycle, and that time never steps back.
+
+========================  =======  ==========================================================
+test                      ppm      case
+========================  =======  ==========================================================
+tb_sync_faulty_early_ch1  ±100     good SM on ch0 (3 bits), faulty SM on ch1 (1 bit) 100 ns
+_p100 / _m100                      early; INT_WINDOW 200 ns. One integration, on the good SM
+                                   (SYNC_MEMBERSHIP 0x7), no clique event, no loss of cycles,
+                                   MEASURED within 40 ns
+tb_sync_faulty_early_ch0  ±100     the same with the channels swapped
+tb_sync_faulty_late_ch0,  ±100     the faulty SM 100 ns late, on either channel
+tb_sync_faulty_late_ch1
+tb_sync_prio_degraded     +100     both SMs on both channels: priority 7 with one bit, 30 ns
+                                   late (in schedule) against priority 3 with three bits: the
+                                   healthy one is selected (0x7, mean error within 8 ns)
+tb_sync_sel_member        +100     ch0: 2 bits on time; ch1: 1 bit 25 ns late: ch0's IN alone
+                                   (0x3, within 8 ns)
+tb_sync_sel_mean          −100     ch0: 2 bits 10 ns early; ch1: 2 other bits 10 ns late: the
+                                   mean (0xF, within 5 ns)
+tb_host_corr              seed     free role, SLEW_MAX 0.25 ns: +1, −1, −5, +5, +37, −1,000,
+                                   +1,000, +40,000, −123,457, +3 ns, each exact and slewed
+tb_sync_net_queue         ±100     three synchronizing SMs with their own clocks on both
+_p100 / _m100                      channels, 1,505-byte RC frames of a peer ES every 19,980 ns
+                                   queue the INs at the switch egress ports; MEASURED
+tb_sync_net_cm            ±100     the same through a compression master per channel (window
+_p100 / _m100                      200 ns, delay 1 µs, own clocks); MAX_TX_DELAY 5 µs,
+                                   EXPECTED_PIT 12 µs; MEASURED
+tb_sync_join              −100     SC enabled 500 µs after a running cluster of three
+                                   synchronizing SMs: one integration, no clique
+tb_sync_clique            +100     two synchronizing SMs step 500 ns at 600 µs: the block's
+                                   cluster is a clique of its own; clique detection restarts it
+                                   and it integrates again (2 integrations, at least one clique
+                                   event, one loss of cycles); MEASURED from cycle 100
+========================  =======  ==========================================================

@@ -344,6 +344,16 @@ typedef struct {
   int64_t quiet_from, quiet_to;     /* SM: no IN for integration cycles in [from, to) */
   uint64_t ic_jump_at;              /* SM: from this global time its INs carry ic + ic_jump */
   uint32_t ic_jump;
+  uint64_t step_at;                 /* SM: at this global time its clock steps by step_ns */
+  int64_t step_ns;
+  int step_done;
+  /* SM cold start (cold 1): silent in LISTEN; a CS opens CS_WAIT, at CSO end (its permanence
+   * point + cs_offset) it sends a CA (lead ns later) and waits; the first CA's permanence point
+   * + ca_offset starts integration cycle 0 on its clock, then it runs as a synchronizing SM */
+  int cold, cold_state;
+  uint32_t cs_offset, ca_offset, cs_lead;
+  double cso_end, cao_end;          /* local ns; cao_end 0 none yet */
+  int cm_synced;                    /* CM: its clock set from the first IN it took */
 } kmm_peer_t;
 
 typedef struct {
@@ -367,6 +377,7 @@ typedef struct {
   uint32_t ic_dur, max_tx_delay, expected_pit, precision, sm_dispatch;
   int es_pcf_check;                 /* judge the block's INs at the SM and CM peers */
   uint64_t es_pcf_n, es_pcf_out;    /* judged, out of schedule */
+  uint64_t es_cs_seen, es_ca_seen;  /* the block's CS and CA frames taken by cold-start SMs */
   double es_pcf_dev_max;            /* ns */
 } kmm_net_t;
 

@@ -241,6 +241,11 @@ static void cm_collect(kmm_net_t *n, kmm_peer_t *p, const kmm_net_ev_t *e, const
   if (e->src >= 0 && n->peer[e->src].kind == KMM_PEER_CM) return;  // another CM's output
   double perm = peer_perm_local(n, p, e, q);
   double want = (double)q->ic * n->ic_dur + n->sm_dispatch + n->max_tx_delay;
+  if (!p->cm_synced) {  // a synchronization client first: it joins on the first IN it sees
+    p->clk.off += want - perm;
+    perm = want;
+    p->cm_synced = 1;
+  }
   if (fabs(perm - want) > (double)n->precision) return;  // out of its acceptance window
   if (p->cm_n && q->ic != p->cm_ic) return;               // another cycle while collecting
   uint64_t src = src_of(&e->f);
@@ -328,6 +333,46 @@ static void sm_sync(kmm_net_t *n, kmm_peer_t *p, uint64_t now) {
   }
 }
 
+/* cold start at a peer SM: the first CS opens CS_WAIT, the earliest CA sets the CAO end */
+static void cold_receive(kmm_net_t *n, kmm_peer_t *p, const kmm_net_ev_t *e,
+                         const kmm_pcf_t *q) {
+  double perm = peer_perm_local(n, p, e, q);
+  if (q->type == KMM_PCF_CS) {
+    if (e->src == -1) n->es_cs_seen++;
+    if (p->cold_state == 0) {
+      p->cold_state = 1;
+      p->cso_end = perm + p->cs_offset;
+    }
+  } else if (q->type == KMM_PCF_CA) {
+    if (e->src == -1) n->es_ca_seen++;
+    if (p->cold_state >= 1 && (p->cao_end == 0.0 || perm + p->ca_offset < p->cao_end))
+      p->cao_end = perm + p->ca_offset;
+  }
+}
+
+/* cold start: the CA at CSO end + lead, integration cycle 0 from the CAO end */
+static void cold_run(kmm_net_t *n, int k, kmm_peer_t *p, uint64_t now) {
+  if (p->cold_state == 1 && (double)now >= kmm_peer_global(p, p->cso_end)) {
+    double due = kmm_peer_global(p, p->cso_end + p->cs_lead);
+    uint64_t t = (uint64_t)ceil(due);
+    kmm_pcf_t c = {.ic = 0, .membership = p->membership, .prio = p->prio, .domain = n->domain,
+                   .type = KMM_PCF_CA, .tc = (uint64_t)llround(((double)t - due) * 65536.0)};
+    kmm_frame_t f;
+    kmm_pcf_build(&f, n->ct_marker, n->pcf_vl_id, p->mac, &c);
+    for (int ch = 0; ch < n->num_ch; ch++)
+      if (p->ch_mask >> ch & 1) kmm_net_peer_send(n, k, ch, &f, t, 0);
+    p->cold_state = 2;
+  }
+  if (p->cold_state == 2 && p->cao_end != 0.0 && (double)now >= kmm_peer_global(p, p->cao_end)) {
+    double t0 = kmm_peer_global(p, p->cao_end);
+    p->clk.off -= kmm_peer_local(p, t0);  // its clock reads 0 at the CAO end: cycle 0 starts
+    p->next = 0;
+    p->eval_ic = 0;
+    p->nin = 0;
+    p->cold_state = 3;
+  }
+}
+
 static void peer_receive(kmm_net_t *n, kmm_peer_t *p, int self, const kmm_net_ev_t *e) {
   p->rx_count++;
   if (p->kind == KMM_PEER_SM || p->kind == KMM_PEER_CM) {
@@ -336,7 +381,12 @@ static void peer_receive(kmm_net_t *n, kmm_peer_t *p, int self, const kmm_net_ev
         q.domain == n->domain)
       judge_es_pcf(n, p, e, &q);
   }
-  if (p->kind == KMM_PEER_SM && p->sync) {
+  if (p->kind == KMM_PEER_SM && p->cold && p->cold_state < 3) {
+    kmm_pcf_t q;
+    if (kmm_pcf_is_pcf_dest(&e->f, n->ct_marker, n->pcf_vl_id) && kmm_pcf_parse(&e->f, &q) &&
+        q.domain == n->domain && kmm_fcs_ok(&e->f) && q.tc <= ((uint64_t)n->max_tx_delay << 16))
+      cold_receive(n, p, e, &q);
+  } else if (p->kind == KMM_PEER_SM && p->sync) {
     kmm_pcf_t q;
     if (accepted_in(n, e, &q)) sm_collect(n, p, e, &q);
   } else if (p->kind == KMM_PEER_ECHO) {
@@ -443,9 +493,18 @@ static void run_peers(kmm_net_t *n, uint64_t now) {
       }
       continue;
     }
+    if (p->kind == KMM_PEER_SM && p->step_at && !p->step_done && now >= p->step_at) {
+      p->clk.off += (double)p->step_ns;  // a cluster that restarted without the block
+      p->step_done = 1;
+    }
+    if (p->kind == KMM_PEER_SM && p->cold && p->cold_state < 3) {
+      cold_run(n, k, p, now);
+      if (p->cold_state < 3) continue;  // silent until cycle 0
+    }
     if (p->kind == KMM_PEER_SM && p->sync) sm_sync(n, p, now);
     if (p->period == 0) continue;
-    uint64_t ahead = p->kind == KMM_PEER_SM && p->sync ? NET_SYNC_LOOKAHEAD : NET_LOOKAHEAD;
+    uint64_t ahead = p->kind == KMM_PEER_SM && (p->sync || p->step_at) ? NET_SYNC_LOOKAHEAD
+                                                                        : NET_LOOKAHEAD;
     while (local_to_global(p, p->next + p->phase) < now) p->next += p->period;  // started late
     while (local_to_global(p, p->next + p->phase) <= now + ahead) {
       kmm_frame_t f;

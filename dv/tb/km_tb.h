@@ -164,6 +164,7 @@ typedef struct {
   int ic_losses, prev_ic_valid, ic_seen;
   int max_ic_losses;                /* opt max_ic_losses; -1 not checked */
   double sync_tol;                  /* opt sync_tol: |mean error| limit, ns; 0 none */
+  int expect_coldstart;             /* opt expect_coldstart: the block's CS and CA seen */
   uint32_t int_window;              /* reg int_window: 0 not written */
   /* host corrections: opt host_corr <ns> at <ns after the first sync sample> */
   int ncorr, corr_next;

@@ -324,6 +324,14 @@ int tb_load_case(const char *path) {
         if (p.ic_jump) tb.sc.ic_jump = p.ic_jump;
         p.sync = (int)kv_num(line, "sync", 0);
         p.faulty = (int)kv_num(line, "faulty", 0);
+        const char *step = kv(line, "step");  // step=<ns> step_at=<global ns>: its clock steps
+        p.step_ns = step ? strtoll(step, NULL, 0) : 0;
+        p.step_at = kv_num(line, "step_at", 0);
+        p.cold = (int)kv_num(line, "cold", 0);  // cold=1 cso=<ns> cao=<ns> lead=<ns>
+        p.cs_offset = (uint32_t)kv_num(line, "cso", 5000);
+        p.ca_offset = (uint32_t)kv_num(line, "cao", 5000);
+        p.cs_lead = (uint32_t)kv_num(line, "lead", 2000);
+        if (p.cold) p.sync = 1;
       } else {
         // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
         unsigned vl_id = 0;

@@ -61,6 +61,8 @@ int tb_syncchk_opt(const char *name, const char *line) {
     s->check_status = 1;
   } else if (!strcmp(name, "max_ic_losses")) {
     s->max_ic_losses = (int)v;
+  } else if (!strcmp(name, "expect_coldstart")) {
+    s->expect_coldstart = (int)v;
   } else if (!strcmp(name, "sync_tol")) {
     s->sync_tol = (double)v;
   } else if (!strcmp(name, "host_corr")) {
@@ -247,6 +249,13 @@ void tb_syncchk_final(void) {
       printf("tb: peer CM %d at %+.2f ppm: %llu compressed INs (%llu late), %llu corrections, "
              "largest %.1f ns\n", k, p->ppm, (unsigned long long)p->cm_sent,
              (unsigned long long)p->cm_late, (unsigned long long)p->corrections, p->corr_max);
+  }
+  if (s->expect_coldstart) {
+    printf("tb: cold-start SMs took %llu CS and %llu CA frames of the block\n",
+           (unsigned long long)tb.net.es_cs_seen, (unsigned long long)tb.net.es_ca_seen);
+    if (!tb.net.es_cs_seen || !tb.net.es_ca_seen)
+      tb_error("no cold start: the peers saw %llu CS and %llu CA of the block",
+               (unsigned long long)tb.net.es_cs_seen, (unsigned long long)tb.net.es_ca_seen);
   }
   if (s->max_ic_losses >= 0 && s->ic_losses > s->max_ic_losses)
     tb_error("integration cycles lost %d times after the first integration (the case allows %d)",

@@ -3,7 +3,8 @@
 # corrections, and the 40 ns target through switch queues and compression masters.
 SYNC_FAULTY := $(foreach k,early late,$(foreach c,0 1,$(foreach p,p100 m100,tb_sync_faulty_$(k)_ch$(c)_$(p))))
 TESTS += $(SYNC_FAULTY) tb_sync_prio_degraded tb_sync_sel_member tb_sync_sel_mean tb_host_corr \
-  tb_sync_net_queue_p100 tb_sync_net_queue_m100 tb_sync_net_cm_p100 tb_sync_net_cm_m100
+  tb_sync_net_queue_p100 tb_sync_net_queue_m100 tb_sync_net_cm_p100 tb_sync_net_cm_m100 \
+  tb_sync_join tb_sync_clique tb_sync_cold_sm
 
 sync_ppm = $(if $(findstring _m100,$(1)),-100,100)
 
@@ -27,3 +28,15 @@ run_tb_host_corr:
 # MEASURED synchronized time against global time (the peer SMs' mean clock) after 100 cycles
 run_tb_sync_net_queue_p100 run_tb_sync_net_queue_m100 run_tb_sync_net_cm_p100 run_tb_sync_net_cm_m100: run_%:
 	$(call tb_run,$*,$(TB_BENCH),$(patsubst tb_%,%,$(subst _p100,,$(subst _m100,,$*))).txt,+seed=66 +ppm0=$(call sync_ppm,$*))
+
+# the block as SC joining a running cluster 500 us after its SMs started
+run_tb_sync_join:
+	$(call tb_run,tb_sync_join,$(TB_BENCH),sync_join.txt,+seed=67 +ppm0=-100)
+
+# the cluster steps 500 ns without the block: clique detected, integration again
+run_tb_sync_clique:
+	$(call tb_run,tb_sync_clique,$(TB_BENCH),sync_clique.txt,+seed=68 +ppm0=100)
+
+# the block as SM in a cold start (CS, CA) with peer SMs and compression masters
+run_tb_sync_cold_sm:
+	$(call tb_run,tb_sync_cold_sm,$(TB_BENCH),sync_cold_sm.txt,+seed=69 +ppm0=100)

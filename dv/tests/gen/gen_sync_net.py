@@ -147,6 +147,67 @@ def gen_net(name, title, cm_delay=0):
     c.write()
 
 
+def gen_join():
+    """The block as SC joining a running cluster: three synchronizing SMs with their own clocks
+    run from time 0; the block is enabled 500 us later and integrates once."""
+    c = new_case("sync_join", "SC joins a running cluster of three SMs")
+    sc_regs(c, int_window=IC_DUR)
+    for i, (bits, prio) in enumerate(((1, 5), (2, 4), (4, 3))):
+        c.lines.append(f"peer sm 3 0200000000{0x21 + i:02x} {bits:08x} {prio} {SM_DISPATCH} "
+                       "ppm=seed sync=1")
+    c.opt("enable_at", 500000)
+    c.opt("expect_integrations", 1)
+    c.opt("expect_cliques", 0)
+    c.opt("max_ic_losses", 0)
+    measure(c)
+    c.opt("max_cycles", 1800000)  # the run counts from the enable
+    c.write()
+
+
+def gen_clique():
+    """A clique: two synchronizing SMs step their clocks 500 ns ahead together at 600 us (a
+    cluster that restarted without the block). The block's INs are then all out of schedule:
+    clique detection must restart it (async count 2 >= ASYNC_THRESHOLD 2) and it integrates
+    again on the cluster's new timing; measured from cycle 100."""
+    c = new_case("sync_clique", "SC left in a clique of its own: detected and recovered")
+    sc_regs(c, int_window=IC_DUR)
+    for i, (bits, prio) in enumerate(((1, 5), (2, 4))):
+        c.lines.append(f"peer sm 3 0200000000{0x21 + i:02x} {bits:08x} {prio} {SM_DISPATCH} "
+                       "ppm=seed sync=1 step=500 step_at=600000")
+    c.opt("min_cliques", 1)
+    c.opt("expect_integrations", 2)
+    c.opt("max_ic_losses", 1)
+    measure(c)
+    c.write()
+
+
+def gen_cold_sm():
+    """The block as SM in a cold start with two peer SMs and a compression master per channel,
+    all with their own clocks. Nobody sends INs; the block's listen timeout sends the CS, the
+    peers answer with CA at CSO end, and everyone starts cycle 0 at the first CA's permanence
+    point + CAO. Then the INs go through the compression masters (EXPECTED_PIT = SM_DISPATCH +
+    2 MAX_TX_DELAY + delay) and the compressed membership includes the block's bit."""
+    c = new_case("sync_cold_sm", "SM cold start with peer SMs and compression masters")
+    mtd, delay = 5000, 1000
+    sc_regs(c, max_tx_delay=mtd, expected_pit=SM_DISPATCH + 2 * mtd + delay)
+    c.reg("role", 1)
+    c.reg("own_membership", "0x4")
+    c.reg("sync_priority", 2)
+    for i, (bits, prio) in enumerate(((1, 5), (2, 4))):
+        c.lines.append(f"peer sm 3 0200000000{0x21 + i:02x} {bits:08x} {prio} {SM_DISPATCH} "
+                       "ppm=seed cold=1 cso=5000 cao=5000 lead=2000")
+    for ch in range(2):
+        c.lines.append(f"peer cm {1 << ch} 0200000000{0x41 + ch:02x} 200 {7 - ch} "
+                       f"delay={delay} ppm=seed")
+    c.opt("expect_coldstart", 1)
+    c.opt("expect_integrations", 1)
+    c.opt("expect_cliques", 0)
+    c.opt("expect_membership", "0x7")
+    c.opt("max_ic_losses", 0)
+    measure(c)
+    c.write()
+
+
 def main():
     for lead in (100, -100):
         for ch in (0, 1):
@@ -157,6 +218,9 @@ def main():
     gen_host_corr()
     gen_net("sync_net_queue", "SC: three SMs with their own clocks through switch queues")
     gen_net("sync_net_cm", "SC: three SMs through a compression master per channel", 1000)
+    gen_join()
+    gen_clique()
+    gen_cold_sm()
     return 0
 
 
