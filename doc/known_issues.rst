@@ -29,7 +29,10 @@ Not built or not run
 Not covered by a project test
 -----------------------------
 
-* SM startup through CS/CA and clique detection: unit bench only, no top-level test.
+* SM startup and clique detection at the top level: one cold start (the block's CS answered by
+  peer SMs, no foreign CS, no CS or CA lost or late) and one clique (the whole cluster stepping
+  500 ns); the other startup and clique cases (foreign CS, CA timeouts, STABLE) are in the unit
+  bench only.
 * A COMMIT_CYCLE write while armed [S4] and a cycle jump across the 32-bit wrap: no project
   test (the re-check on a cycle jump is tested).
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
@@ -87,11 +90,21 @@ Weaknesses
   tables); the retired bank is released when TRANSITION ends without asking the units whether an
   old-bank operation is pending; a change of ``ic_dur`` or ``cc_log2`` while armed is not
   detected; a loss of sync while armed leaves the commit armed.
-* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
-  released, not the best one; corrections are whole nanoseconds; the acceptance window must
-  close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
-  Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
-  in the top-level tests: inside the 40 ns target, cause not diagnosed.
+* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
+  nanoseconds; the acceptance window must close inside the integration cycle
+  (``expected_pit + precision + 64 < ic_dur``). The 8.5-18 ns by which synchronized time sat
+  behind global time in the top-level tests was the testbench's: network frames reached the
+  receive pins 5-14 ns after the model's arrival time (PHY clock edge, lane, the frame before)
+  with nothing in their transparent clock. The testbench now adds that lag to the tc.
+* Network model: CS and CA reach the SMs through the switch (flooded), not as a compression
+  master's echo; a compression master joins on the first IN it takes and has no clique
+  detection of its own; peer SMs correct their offset only (no rate loop), so between
+  corrections they drift apart by up to 4 ns per 20 µs cycle at ±100 ppm; the switch egress is
+  one FIFO per port with no priority for PCFs (a worse queueing delay than a TT switch, all of it
+  in the tc). Global time is the mean of the clocks of the SMs not marked faulty.
+* Testbench model of a client's cycles (``opt sc_cycles``, ``km_tb_sync.c``) still integrates
+  on the first IN released (no integration window, no key); its cases have one SM, where the
+  two rules give the same origin.
 * ``km_buf_mgr`` settle at a commit: its decision stages are not timed at 500 MHz; a frame with a
   copy dropped at push (``q_drop``) counts as started; copies added at a commit are not checked
   against ``ref_limit``; in flight, a commit armed less than about 25 µs after the previous swap

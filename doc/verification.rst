@@ -599,9 +599,8 @@ per channel the frames seen per class and aborted. tb_rx_vl hits every receive v
 Not yet covered
 ---------------
 
-* Synchronization: SM startup (CS/CA; the SM tests integrate on a peer's IN), clique
-  detection, peer SM clocks with their own ppm. The SM role and compression masters are in
-  tb_pcf_rc_jitter and tb_sm_dispatch.
+* Synchronization: SM startup and clique detection have one top-level case each
+  (tb_sync_cold_sm, tb_sync_clique); the rest of the protocol is in the unit bench.
 * Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
   built in the RTL either), the commit landing on a TT dispatch and a rate change.
 * tt_late and tt_flush at the top level.
@@ -641,8 +640,9 @@ Model limits
 
 * Transaction level: no arbitration timing; RC checked against eligibility and a jitter bound,
   BE order only.
-* The compression master ORs memberships inside a fixed window and sends at its end, with its
-  permanence point compressed from the INs' (no compression-function delay of its own).
+* The transparent compression master (no ``delay``, tb_sm_dispatch) ORs memberships inside a
+  fixed window and sends at its end with the compressed point in its tc; the one with a delay
+  is described under "Synchronization against the network model".
 * Without the time-base probe the testbench assumes free-running cycles from local time 0.
 
 Receive policing and window-register tests

@@ -225,9 +225,12 @@ protocol: per-cycle selection by membership with value, mean or median, the PI l
 detection, STABLE, SM startup through CS/CA with own and foreign CS [S9].
 
 The top-level test tb_sync_sc (SC, two peer SMs, +100 ppm) exercises integration, selection,
-correction and the rate loop at the register reset values: synchronized time within 11.7 ns of
-global time after 100 integration cycles. SM startup and clique detection are covered by the
-unit bench only.
+correction and the rate loop at the register reset values: synchronized time within 2.5 ns of
+global time after 100 integration cycles. The tests of ``dv/tb/sync_net.mk``
+(``verification.rst``) add a faulty master early or late on either channel, a degraded
+high-priority master, selection across channels, host corrections, the 40 ns target through
+switch queues and compression masters with peers on their own oscillators, an SC joining a
+running cluster, a clique and its recovery, and the block as SM in a cold start.
 
 Not built: reaction to CS or CA in SYNC/STABLE (ignored); STABLE behaviour beyond riding over
 one cycle below threshold; sub-ns correction resolution; voting across three channels.

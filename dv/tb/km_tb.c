@@ -305,6 +305,16 @@ static void sync_measure(double sim_ns, double dut_ns, int ic_valid, unsigned ic
   tb.sync_samples++;
 }
 
+/* A case that enables the block late (opt enable_at) has a network running from time 0: the
+ * peers synchronize among themselves, and what they send the disabled block is dropped. */
+static void net_before_enable(void) {
+  kmm_net_run(&tb.net, (uint64_t)tb.now_sim);
+  kmm_net_ev_t ev;
+  for (int ch = 0; ch < tb.cfg.num_ch; ch++)
+    while (kmm_net_to_es(&tb.net, ch, (uint64_t)tb.now_sim, &ev)) {
+    }
+}
+
 int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid, int cc_num,
                long long cc_start, int ic_valid, int ic_num, long long ic_start, int rst_n) {
   tb.core_cycle = (uint64_t)core_cycle;
@@ -323,6 +333,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   }
   tb_order_tick(cc_valid, cc_num, cc_start);
   tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
+  if (tb.phase < TB_P_RUN && tb.sc.enable_at) net_before_enable();
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;

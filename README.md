@@ -88,7 +88,9 @@ named) and `make synth`. Targets are the requirements' figures.
 | same on GMII | 4.5 ns worst over 10,016 frames | 24 ns | `make test`, tb_tx_tt_1g |
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.9 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
-| synchronized time against the network model's global time after 100 integration cycles of 20 µs, clk_core at +100 ppm | 11.7 ns | 40 ns | `make test`, tb_sync_sc |
+| synchronized time against the network model's global time after 100 integration cycles of 20 µs, two peer SMs, clk_core at +100 ppm | 2.5 ns | 40 ns | `make test`, tb_sync_sc |
+| same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
+| same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
 | commits under TT, RC and BE traffic with port-rate changes, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 53 commits (plus 2 late and 1 bad-CRC commits refused) | 50 | `make test`, tb_commit |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (final RTL; the time base's upper 56-bit add) | ≥ 0 at 2 ns | `make synth` |
 
