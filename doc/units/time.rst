@@ -14,16 +14,19 @@ Local time, slew-limited corrections, and the integration and communication cycl
   origin (free: now, ic 0 | SM/SC: sync engine) ─► ic_start, ic_num ─► next = start + ic_dur
                                                     cc_start, cc_num ◄─ at ic_num low bits 0
 
-Time. Each cycle ``time += INC + slew``, INC = 2 ns + rate_adj (2^-24 ns). The low 32 bits
-({ns[7:0], 24-bit fraction}) add the step and register the carry, the high 56 bits take it a
-cycle later, and the low half is delayed once, so the broadcast pair is always consistent.
-slew_max < 1 ns and INC >= 1.5 ns: time never steps backward.
+Time. Each cycle ``time += INC + slew``, INC = 2 ns + rate_adj (2^-24 ns). The add is split in
+three: the low 32 bits ({ns[7:0], 24-bit fraction}) add the step and register the carry,
+ns[31:8] take it a cycle later and register their own, ns[63:32] a cycle after that; the lower
+parts are delayed to match, so the broadcast is always consistent, and reset starts the low part
+ahead so time still reads 0, 2, 4 ns from reset. slew_max < 1 ns and INC >= 1.5 ns: time never
+steps backward.
 
-Corrections. Two pending terms in sign and exact magnitude (2^-24 ns; the sync term comes as
-ns × 2^16, the host term as ns, both registered once before loading): the sync term, overwritten by every ``corr_vld`` [S3], drains first; the host term
-(``host_corr`` on ``host_corr_we``) drains when the sync term is idle. A host write replaces
-whatever of the previous host correction is not yet applied. Each cycle a term gives at most
-``slew_max``; a 24-bit subtract per cycle. ``slew_max`` 0 never drains.
+Corrections. Two pending terms in sign and exact magnitude (2^-24 ns): the sync term (ns ×
+2^16), overwritten by every ``corr_vld`` [S3], drains first; the host term drains when the sync
+term is idle. A HOST_CORR write (signed ns, the most negative value included) is added exactly to
+what is left of the host term, in two cycles during which the term does not drain (writes come
+at least two cycles apart). Each cycle a term gives at most ``slew_max``; a 24-bit subtract per
+cycle. ``slew_max`` 0 never drains.
 
 Cycles. ``origin_vld`` sets ``ic_num`` and ``ic_start`` without touching time [S6]. The next
 start is ``ic_start + ic_dur`` in two cycles (split 64-bit add), so ``ic_dur`` must exceed a few
@@ -37,6 +40,6 @@ Roles. KM_ROLE_FREE: with ``en`` the first integration cycle starts now (ic 0, s
 cycles. SM, SC: origin, clear and ``sync_ok`` come from the sync engine.
 
 Checks: time strictly increasing and stepping at most 4 ns, cc implies ic, cc pulses on ic
-pulses with equal starts, consecutive cycle numbers, one correction term per cycle. A private
+pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes two cycles apart. A private
 smoke bench ran the free role, host and sync corrections, an SC origin off a cc boundary,
 origin clear and a rate trim.

@@ -11,4 +11,5 @@ rtl/time/km_sync_integ.sv
 rtl/time/km_sync_proto.sv
 rtl/time/km_sync_engine.sv
 rtl/time/km_time_slew.sv
+rtl/time/km_time_host_add.sv
 rtl/time/km_time_base.sv

@@ -18,9 +18,8 @@ module km_time_base
   localparam int STEP_W = 26;  // INC + slew < 4 ns in 2^-24 ns
   localparam int CYC_W = 32;
   localparam int SYNC_MAG_W = 48;  // 40-bit corr (16 fraction bits) << 8
-  localparam int HOST_MAG_W = 56;  // 32-bit ns << 24
+  localparam int HOST_MAG_W = 57;  // 33-bit ns << 24: the sum of host writes, saturated
   localparam int CORR_W = 40;  // sync correction, ns x 2^16
-  localparam int HOST_W = 32;
   localparam logic [STEP_W-1:0] INC_NOM = STEP_W'(2) << FRAC_W;  // 2 ns per 500 MHz cycle
 
   typedef enum logic [1:0] {
@@ -29,33 +28,40 @@ module km_time_base
     NXT_RDY  // next start valid, compare against time
   } nxt_state_e;
 
-  km_tctl_t              ctl;
-  logic                  role_free;
-  logic     [       3:0] cc_log2;
-  logic     [ CYC_W-1:0] cc_mask;
+  km_tctl_t                  ctl;
+  logic                      role_free;
+  logic     [           3:0] cc_log2;
+  logic     [     CYC_W-1:0] cc_mask;
 
   // ---------------------------------------------------------------- rate and slew
-  logic     [STEP_W-1:0] inc_q;
-  logic     [STEP_W-1:0] step_q;
-  logic                  sync_busy;
+  logic     [    STEP_W-1:0] inc_q;
+  logic     [    STEP_W-1:0] step_q;
+  logic                      sync_busy;
   /* verilator lint_off UNUSEDSIGNAL */  // sync term takes priority; host state seen by the checker
-  logic                  host_busy;
+  logic                      host_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  sync_amt_vld;
-  logic                  sync_amt_neg;
-  logic     [      23:0] sync_amt;
-  logic                  host_amt_vld;
-  logic                  host_amt_neg;
-  logic     [      23:0] host_amt;
-  logic                  slew_vld;
-  logic                  slew_neg;
-  logic     [      23:0] slew_amt;
-  logic                  corr_ld_q;
-  logic                  corr_neg_q;
-  logic     [CORR_W-1:0] corr_mag_q;
-  logic                  host_ld_q;
-  logic                  host_neg_q;
-  logic     [HOST_W-1:0] host_mag_q;
+  logic                      sync_amt_vld;
+  logic                      sync_amt_neg;
+  logic     [          23:0] sync_amt;
+  logic                      host_amt_vld;
+  logic                      host_amt_neg;
+  logic     [          23:0] host_amt;
+  logic                      slew_vld;
+  logic                      slew_neg;
+  logic     [          23:0] slew_amt;
+  logic                      corr_ld_q;
+  logic                      corr_neg_q;
+  logic     [    CORR_W-1:0] corr_mag_q;
+  logic                      host_hold;
+  logic                      host_ld;
+  logic                      host_ld_neg;
+  logic     [HOST_MAG_W-1:0] host_ld_mag;
+  logic                      host_pend_neg;
+  logic     [HOST_MAG_W-1:0] host_pend_mag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the sync term is overwritten, never added to
+  logic     [SYNC_MAG_W-1:0] sync_pend_mag;
+  logic                      sync_pend_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctl       = sync_time_ctl_i;
   assign role_free = host_all_regs_i.role == KM_ROLE_FREE;
@@ -70,30 +76,37 @@ module km_time_base
     end
   end
 
-  // Exact magnitudes (two's complement negate, the most negative value included), registered
-  // once so the negate is off the slew path.
+  // Exact magnitude of the sync correction (two's complement negate), registered once so the
+  // negate is off the slew path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corr_ld_q  <= 1'b0;
       corr_neg_q <= 1'b0;
       corr_mag_q <= '0;
-      host_ld_q  <= 1'b0;
-      host_neg_q <= 1'b0;
-      host_mag_q <= '0;
     end else begin
       corr_ld_q <= ctl.corr_vld;
-      host_ld_q <= host_all_regs_i.host_corr_we;
       if (ctl.corr_vld) begin
         corr_neg_q <= ctl.corr[CORR_W-1];
         corr_mag_q <= ctl.corr[CORR_W-1] ? -ctl.corr : ctl.corr;
       end
-      if (host_all_regs_i.host_corr_we) begin
-        host_neg_q <= host_all_regs_i.host_corr[HOST_W-1];
-        host_mag_q <= host_all_regs_i.host_corr[HOST_W-1] ? -host_all_regs_i.host_corr :
-            host_all_regs_i.host_corr;
-      end
     end
   end
+
+  // A host write is added to what is left of the host term
+  km_time_host_add #(
+      .MAG_W(HOST_MAG_W)
+  ) u_host_add (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we_i      (host_all_regs_i.host_corr_we),
+      .value_i   (host_all_regs_i.host_corr),
+      .pend_neg_i(host_pend_neg),
+      .pend_mag_i(host_pend_mag),
+      .hold_o    (host_hold),
+      .load_o    (host_ld),
+      .load_neg_o(host_ld_neg),
+      .load_mag_o(host_ld_mag)
+  );
 
   // Sync term first; it is overwritten by every measurement [S3] and drains within microseconds.
   km_time_slew #(
@@ -107,6 +120,8 @@ module km_time_base
       .slew_max_i(host_all_regs_i.slew_max),
       .take_i    (1'b1),
       .busy_o    (sync_busy),
+      .neg_o     (sync_pend_neg),
+      .mag_o     (sync_pend_mag),
       .amt_vld_o (sync_amt_vld),
       .amt_neg_o (sync_amt_neg),
       .amt_o     (sync_amt)
@@ -117,12 +132,14 @@ module km_time_base
   ) u_slew_host (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (host_ld_q),
-      .load_neg_i(host_neg_q),
-      .load_mag_i({host_mag_q, 24'd0}),
+      .load_i    (host_ld),
+      .load_neg_i(host_ld_neg),
+      .load_mag_i(host_ld_mag),
       .slew_max_i(host_all_regs_i.slew_max),
-      .take_i    (!sync_busy),
+      .take_i    (!sync_busy && !host_hold),
       .busy_o    (host_busy),
+      .neg_o     (host_pend_neg),
+      .mag_o     (host_pend_mag),
       .amt_vld_o (host_amt_vld),
       .amt_neg_o (host_amt_neg),
       .amt_o     (host_amt)

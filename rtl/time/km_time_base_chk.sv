@@ -10,7 +10,8 @@ module km_time_base_chk
     input logic     origin_set,
     input logic     sync_busy,
     input logic     host_busy,
-    input logic     host_amt_vld
+    input logic     host_amt_vld,
+    input logic     host_we
 );
 
   /* verilator lint_off UNUSEDSIGNAL */  // cycle numbers beyond ic_num are not checked here
@@ -77,6 +78,11 @@ module km_time_base_chk
   assert property (@(posedge clk) disable iff (!rst_n) host_amt_vld |-> !$past(sync_busy))
   else $error("km_time_base: both correction terms drained in one cycle");
 
+  // a host write is added to the rest of the term in two cycles: writes come at least two apart
+  a_host_we_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) host_we |=> !host_we)
+  else $error("km_time_base: HOST_CORR written on consecutive cycles");
+
   c_host_drain :
   cover property (@(posedge clk) disable iff (!rst_n) $fell(host_busy));
 
@@ -89,5 +95,6 @@ bind km_time_base km_time_base_chk u_chk (
     .origin_set     (origin_set),
     .sync_busy      (sync_busy),
     .host_busy      (host_busy),
-    .host_amt_vld   (host_amt_vld)
+    .host_amt_vld   (host_amt_vld),
+    .host_we        (host_all_regs_i.host_corr_we)
 );

@@ -11,6 +11,8 @@ module km_time_slew #(
     input  logic [     23:0] slew_max_i,
     input  logic             take_i,      // this term drains this cycle
     output logic             busy_o,      // term not yet fully applied
+    output logic             neg_o,       // the unapplied rest
+    output logic [MAG_W-1:0] mag_o,
     output logic             amt_vld_o,   // amt_o is applied to time this cycle
     output logic             amt_neg_o,
     output logic [     23:0] amt_o        // registered slew amount, 2^-24 ns
@@ -73,6 +75,8 @@ module km_time_slew #(
     end
   end
 
+  assign neg_o     = neg_q;
+  assign mag_o     = {mag_hi_q, mag_lo_q};
   assign amt_vld_o = amt_vld_q;
   assign amt_neg_o = amt_neg_q;
   assign amt_o     = amt_q;
