@@ -262,3 +262,99 @@ them then). Each held for the plan; the fix is in the design and the specificati
        line time of every PCF before them.
      - tb_pcf_rc_jitter, tb_pcf_tt_order (also the next IN counted before its slot is handed
        over), tb_sm_dispatch, unit_tt_sched, formal_sva_sch_held and ``make formal`` (sch_held)
+
+Integration on the best IN
+--------------------------
+
+The change from integrating on the first released IN to the best one (``units/sync.rst``,
+Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 5 µs, precision
+100 ns. Each row is built as fixed unless it says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 4 40 35 16
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - I1
+     - C
+     - A window sized for the expected lead (1 µs) and a faulty master 3 µs early: the window
+       closes before the good IN, the node integrates on the faulty one, clique detection
+       restarts it and the next first IN is the faulty one again, for ever (any lead in
+       [W, ic_dur − expected_pit)).
+     - W may span the whole cycle, ``ic_dur − precision − 64``; the origin is then caught up by
+       at most one cycle (``now − start >= ic_dur``: start += ic_dur, ic += 1). After a clique
+       restart the next window is always the bound.
+     - TEST_I1
+   * - I2
+     - C
+     - A faulty compression master claiming 0xFFFFFFFF, 2 µs late, wins the window over the good
+       one with 3 bits and captures the node; membership before priority in the slot also lets
+       a lying low-priority master displace a good high-priority one.
+     - MEMB_IGNORE masks bits of no configured SM before every count. A plausible lie (more
+       configured bits than the good source) is outside the fault hypothesis, stated in the
+       specification and listed as a known limit.
+     - TEST_I2
+   * - I3
+     - M
+     - W = 0 integrated on a stale candidate (the window end raced the popcount pipeline); an IN
+       released in the last 6 ns of a window was still in the pipeline when it closed.
+     - The count is made at acceptance and rides with the PCF; the window is judged at the
+       comparison stage, a fixed delay after release, so an IN released inside the window is
+       compared before it closes. W = 0 integrates on the first candidate.
+     - TEST_I3
+   * - I4
+     - M
+     - Window state survived a disable, a role change or any exit, so re-entry integrated at
+       once on a stale point 50 cycles back; a 0-bit IN opened a window with no candidate.
+     - Window cleared on reset, disable, role change, integration, CA start and any exit from
+       the integrating states; only an IN with a counted bit opens it. Assertion
+       ``a_window_state``.
+     - TEST_I4
+   * - I5
+     - M
+     - SM: the listen timeout or a CA echo during an open window sent a CS into a running
+       cluster, or integrated twice with a step between cliques.
+     - An open window takes precedence: CS and CA are dropped and timeouts ignored until it
+       closes in integration. Assertion ``a_window_no_uns``.
+     - TEST_I5
+   * - I6
+     - M
+     - W above the bound: the origin is more than a cycle old and the time base misses a cycle
+       end; the bound spans three registers written separately.
+     - W = min(INT_WINDOW, bound), registered from the registers (SYNC_CFG.WINDOW_CLAMPED
+       reports it), plus the catch-up of I1.
+     - TEST_I6
+   * - I7
+     - M
+     - A faulty master 150 ns early with 1 bit is async; with async_threshold 1 the node
+       restarts on three cycles in four.
+     - Documented: async_threshold above half the configured SMs; SYNC_CFG.ASYNC_MINORITY
+       flags a lower one (information: the register reset values fail it).
+     - TEST_I7
+   * - I8
+     - m
+     - Restricting candidates to one integration cycle rejects the good IN of cycle n + 1 after
+       a faulty late IN of cycle n.
+     - No restriction: candidates are compared by key only; the origin takes the candidate's
+       own cycle number.
+     - TEST_I8
+   * - I9
+     - m
+     - Integration kept the earlier IN on equal counts while the slot used priority: the first
+       correction jumped 50 ns; simultaneous releases were undefined.
+     - One key, {membership count, sync priority}, for the queue, the window and the slot; on
+       equal keys the earlier release stays. The queue releases one PCF per cycle, so release
+       order is total.
+     - TEST_I9
+   * - I10
+     - m
+     - SM at the bound: integration leaves 164 ns before its next dispatch, inside the PCF
+       guard.
+     - Not changed. The catch-up makes the IN of the cycle integrated into a passed dispatch
+       (not sent) whenever max_tx_delay >= precision + 64; below that it can be due less than
+       LEAD ahead. Listed in known issues.
+     - TEST_I10

@@ -87,9 +87,19 @@ Weaknesses
   tables); the retired bank is released when TRANSITION ends without asking the units whether an
   old-bank operation is pending; a change of ``ic_dur`` or ``cc_log2`` while armed is not
   detected; a loss of sync while armed leaves the commit armed.
-* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
-  released, not the best one; corrections are whole nanoseconds; the acceptance window must
-  close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
+* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
+  nanoseconds. Fault hypothesis limits of integration and selection: a master that claims more
+  configured membership bits than the good source wins (one vote cannot expose a plausible
+  lie); a timing-faulty master with as many bits as the good one on a two-channel system
+  cannot be told apart (voting across three channels is not built); with INT_WINDOW below the
+  bound, a master leading the good ones by more than INT_WINDOW captures the node once, until
+  the clique restart's whole-cycle window. SM at the window bound with
+  ``max_tx_delay < precision + 64``: the first IN after integration can be due less than LEAD
+  ahead. SYNC_CFG refuses only the enabling writes (CTRL.EN, SYNC_CTRL.ROLE): a later write of a
+  timing register or a commit that changes a port rate is not refused, only reported in
+  SYNC_CFG. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves less margin is released as soon
+  as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the register reset values (32 counted
+  bits, threshold 2).
   Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
   in the top-level tests: inside the 40 ns target, cause not diagnosed.
 * ``km_buf_mgr`` settle at a commit: its decision stages are not timed at 500 MHz; a frame with a

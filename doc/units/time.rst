@@ -40,6 +40,6 @@ Roles. KM_ROLE_FREE: with ``en`` the first integration cycle starts now (ic 0, s
 cycles. SM, SC: origin, clear and ``sync_ok`` come from the sync engine.
 
 Checks: time strictly increasing and stepping at most 4 ns, cc implies ic, cc pulses on ic
-pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes two cycles apart. A private
-smoke bench ran the free role, host and sync corrections, an SC origin off a cc boundary,
-origin clear and a rate trim.
+pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes
+at least two cycles apart. A private smoke bench ran the free role, host and sync corrections,
+an SC origin off a cc boundary, origin clear and a rate trim (before the exact host add).
