@@ -286,8 +286,9 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
        restarts it and the next first IN is the faulty one again, for ever (any lead in
        [W, ic_dur − expected_pit)).
      - W may span the whole cycle, ``ic_dur − precision − 64``; the origin is then caught up by
-       at most one cycle (``now − start >= ic_dur``: start += ic_dur, ic += 1). After a clique
-       restart the next window is always the bound.
+       at most one cycle (``now − start >= ic_dur``: start += ic_dur, ic += 1). After an async
+       clique restart the next window is always the bound (a sync clique restart, sources lost,
+       keeps INT_WINDOW so the node rejoins on the first cycle back).
      - TEST_I1
    * - I2
      - C

@@ -127,7 +127,7 @@ Rate index r: 0 10G, 1 1G, 2 100M. HOST_CORR reads back the last value written. 
 0 integrate, 1 listen, 2 CS wait, 3 CA wait, 4 sync, 5 stable, 6 free.
 
 INT_WINDOW above ``IC_DUR − PRECISION − 64`` acts as that bound (a whole cycle, recommended);
-after a clique restart the next integration always uses the bound. MEMB_IGNORE bits are masked
+after an async clique restart the next integration always uses the bound. MEMB_IGNORE bits are masked
 off every membership before it is counted. Bounds and the integration rule: ``units/sync.rst``.
 
 SYNC_CFG (recomputed within 4 core cycles of a register write; the enabled channels are CH_EN

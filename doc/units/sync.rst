@@ -144,8 +144,10 @@ the third pulse after the origin.
 * W = min(INT_WINDOW, ic_dur − precision − 64), registered from the registers. At the bound the
   window spans a whole cycle less the margin, so every master's IN of one cycle is seen once
   and no master's next one is. INT_WINDOW 0 integrates on the first candidate.
-* After a clique restart the next window is always the bound: a faulty master that leads the
-  good ones by more than INT_WINDOW captures the node only once.
+* After an async clique restart (INs of another timeline seen) the next window is always the
+  bound: a faulty master that leads the good ones by more than INT_WINDOW captures the node
+  only once. After a sync clique restart (sources lost) INT_WINDOW applies, so the node rejoins
+  on the first cycle back.
 * Window and candidate are cleared on reset, disable, role change, integration, a CA start and
   any exit from the integrating states.
 

@@ -344,9 +344,8 @@ module km_sync_proto
       if (!restart && (clique_async || clique_sync)) clique_events_q <= clique_events_q + 1'b1;
       if (integrate || ca_start) integrations_q <= integrations_q + 1'b1;
       if (restart || integrate || ca_start) full_win_q <= 1'b0;
-      else if (in_sync && (clique_async || (clique_sync && state_q == KM_SS_SYNC))) begin
-        full_win_q <= 1'b1;
-      end
+      else if (in_sync && clique_async)
+        full_win_q <= 1'b1;  // another timeline seen: look at a whole cycle
       uns_req_q <= cs_req ? SYNC_TX_CS : (ca_req ? SYNC_TX_CA : SYNC_TX_NONE);
       // SM sends IN on every integration cycle once synchronized
       in_req_q  <= in_sync && !restart && (regs_i.role == KM_ROLE_SM) && time_i.ic_pulse;
