@@ -40,10 +40,13 @@ module km_sync_perm_fv
     return (a.ch == b.ch) && (a.pcf_type == b.pcf_type);
   endfunction
 
-  // a queued entry stays against a newer PCF of its channel and type: IN keeps the higher sync
-  // priority (the first on a tie), CS and CA keep the earlier permanence point (the first on a tie)
+  // a queued entry stays against a newer PCF of its channel and type: IN keeps the higher
+  // membership count, then sync priority (the first on a tie), CS and CA keep the earlier
+  // permanence point (the first on a tie)
   function automatic logic old_stays(sync_pcf_t old, sync_pcf_t cand);
-    if (cand.pcf_type == PCF_IN) return old.prio >= cand.prio;
+    if (cand.pcf_type == PCF_IN) begin
+      return (old.cnt > cand.cnt) || ((old.cnt == cand.cnt) && (old.prio >= cand.prio));
+    end
     return sdiff(cand.perm_ns, old.perm_ns) >= 0;
   endfunction
 

@@ -31,8 +31,9 @@ and counters.
 - Time base with fractional increment, rate trim and slew-limited correction; integration and
   communication cycle counters.
 - Synchronization engine: PCF transmit and acceptance, transparent clock, permanence queue and
-  log, SM/SC/free-running roles, CS/CA startup, selection by membership, PI rate loop, clique
-  detection.
+  log, SM/SC/free-running roles, CS/CA startup, integration on the best IN of a window and
+  selection by membership count then priority, PI rate loop, clique detection, configuration
+  checks (SYNC_CFG).
 - TT scheduler per channel: two-bank dispatch tables, reservation (length-aware guard),
   shuffling and preemption (abort and requeue), arbitration TT > RC0..RC3 > BE, HOL time-out,
   one launch event per held frame; PCFs without a guard, launched when the line is free with the
