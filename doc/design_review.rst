@@ -131,7 +131,8 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - PCFs routed on Ethertype alone: foreign domain restarts nodes; host 0x891D frames eaten;
        tc > MAX_TX_DELAY.
      - Full PCF acceptance checks; writer refuses 0x891D and the PCF destination.
-     - unit_sync_engine (acceptance checks), tb_pcf_order (bad PCFs, host 0x891D and PCF destination refused), unit_buf_mgr
+     - unit_sync_engine (acceptance checks), tb_pcf_order (bad PCFs, host 0x891D and PCF destination
+       refused), unit_buf_mgr
    * - R1
      - C
      - As S1; a frame for a VL the armed bank adds is dropped at the writer.
@@ -169,7 +170,8 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - M
      - Three copies see 24 free cells at sop, allocate interleaved, all run dry.
      - Reserve a maximum frame at sop, one reservation per cycle; return at eop.
-     - unit_buf_mgr (reservation at sop, refusal when a pool lacks a maximum frame), tb_rx_err (no_buffer)
+     - unit_buf_mgr (reservation at sop, refusal when a pool lacks a maximum frame), tb_rx_err
+       (no_buffer)
    * - R8
      - M
      - Back-to-back minimum TT frames at 10G with ±135 ns windows need 5 open windows.
@@ -289,7 +291,9 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
        at most one cycle (``now − start >= ic_dur``: start += ic_dur, ic += 1). After an async
        clique restart the next window is always the bound (a sync clique restart, sources lost,
        keeps INT_WINDOW so the node rejoins on the first cycle back).
-     - TEST_I1
+     - tb_sync_clique (async clique restart, then integration in the whole-cycle window),
+       tb_sync_faulty_* (a faulty SM 100 ns early or late, INT_WINDOW 200 ns, either channel, ±100
+       ppm)
    * - I2
      - C
      - A faulty compression master claiming 0xFFFFFFFF, 2 µs late, wins the window over the good
@@ -298,7 +302,8 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
      - MEMB_IGNORE masks bits of no configured SM before every count. A plausible lie (more
        configured bits than the good source) is outside the fault hypothesis, stated in the
        specification and listed as a known limit.
-     - TEST_I2
+     - tb_sync_prio_degraded (membership before priority); the lying master: none (a limit, known
+       issues)
    * - I3
      - M
      - W = 0 integrated on a stale candidate (the window end raced the popcount pipeline); an IN
@@ -306,7 +311,7 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
      - The count is made at acceptance and rides with the PCF; the window is judged at the
        comparison stage, a fixed delay after release, so an IN released inside the window is
        compared before it closes. W = 0 integrates on the first candidate.
-     - TEST_I3
+     - tb_sync_sc, tb_sm_dispatch (INT_WINDOW 0), tb_sync_faulty_* (200 ns)
    * - I4
      - M
      - Window state survived a disable, a role change or any exit, so re-entry integrated at
@@ -314,35 +319,35 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
      - Window cleared on reset, disable, role change, integration, CA start and any exit from
        the integrating states; only an IN with a counted bit opens it. Assertion
        ``a_window_state``.
-     - TEST_I4
+     - ``a_window_state`` in every run; tb_sync_loss_launch (restart and rejoin)
    * - I5
      - M
      - SM: the listen timeout or a CA echo during an open window sent a CS into a running
        cluster, or integrated twice with a step between cliques.
      - An open window takes precedence: CS and CA are dropped and timeouts ignored until it
        closes in integration. Assertion ``a_window_no_uns``.
-     - TEST_I5
+     - ``a_window_no_uns`` in every run; tb_sync_cold_sm
    * - I6
      - M
      - W above the bound: the origin is more than a cycle old and the time base misses a cycle
        end; the bound spans three registers written separately.
      - W = min(INT_WINDOW, bound), registered from the registers (SYNC_CFG.WINDOW_CLAMPED
        reports it), plus the catch-up of I1.
-     - TEST_I6
+     - tb_sync_clique (catch-up); the clamp itself: none yet
    * - I7
      - M
      - A faulty master 150 ns early with 1 bit is async; with async_threshold 1 the node
        restarts on three cycles in four.
      - Documented: async_threshold above half the configured SMs; SYNC_CFG.ASYNC_MINORITY
        flags a lower one (information: the register reset values fail it).
-     - TEST_I7
+     - none (documentation and a SYNC_CFG bit)
    * - I8
      - m
      - Restricting candidates to one integration cycle rejects the good IN of cycle n + 1 after
        a faulty late IN of cycle n.
      - No restriction: candidates are compared by key only; the origin takes the candidate's
        own cycle number.
-     - TEST_I8
+     - tb_sync_faulty_late_*
    * - I9
      - m
      - Integration kept the earlier IN on equal counts while the slot used priority: the first
@@ -350,7 +355,7 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
      - One key, {membership count, sync priority}, for the queue, the window and the slot; on
        equal keys the earlier release stays. The queue releases one PCF per cycle, so release
        order is total.
-     - TEST_I9
+     - tb_sync_sel_member, tb_sync_prio_degraded, formal_sync_perm (queue key)
    * - I10
      - m
      - SM at the bound: integration leaves 164 ns before its next dispatch, inside the PCF
@@ -358,4 +363,4 @@ Integration) was reviewed before it was built, with ic_dur 20 µs, expected_pit 
      - Not changed. The catch-up makes the IN of the cycle integrated into a passed dispatch
        (not sent) whenever max_tx_delay >= precision + 64; below that it can be due less than
        LEAD ahead. Listed in known issues.
-     - TEST_I10
+     - none (known issues)
