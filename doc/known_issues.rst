@@ -96,7 +96,7 @@ Weaknesses
   lie); a timing-faulty master with as many bits as the good one on a two-channel system
   cannot be told apart (voting across three channels is not built); with INT_WINDOW below the
   bound, a master leading the good ones by more than INT_WINDOW captures the node once, until
-  the clique restart's whole-cycle window. SM at the window bound with
+  the async clique restart's whole-cycle window. SM at the window bound with
   ``max_tx_delay < precision + 64``: the first IN after integration can be due less than LEAD
   ahead. SYNC_CFG refuses only the enabling writes (CTRL.EN, SYNC_CTRL.ROLE): a later write of a
   timing register or a commit that changes a port rate is not refused, only reported in
