@@ -100,9 +100,10 @@ Weaknesses
   ``max_tx_delay < precision + 64``: the first IN after integration can be due less than LEAD
   ahead. SYNC_CFG refuses only the enabling writes (CTRL.EN, SYNC_CTRL.ROLE): a later write of a
   timing register or a commit that changes a port rate is not refused, only reported in
-  SYNC_CFG. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves less margin is released as soon
-  as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the register reset values (32 counted
-  bits, threshold 2).
+  SYNC_CFG, and an enabling write fewer than 4 core cycles after the last timing write is
+  judged on the configuration before it. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves
+  less margin is released as soon as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the
+  register reset values (32 counted bits, threshold 2).
   The 8.5-18 ns by which synchronized time sat behind global time in the top-level tests was
   the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
   time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
