@@ -10,7 +10,12 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
+  before integration on the best IN (queue and slot by priority alone, any IN integrates at
+  once, also after an async clique). With those three rules put back in a scratch copy of the
+  RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
+  specified rules it reports 479 (queue order, slot choice, integration point). The model is
+  to follow ``units/sync.rst``.
 
 Not built or not run
 --------------------
