@@ -46,7 +46,7 @@ module km_time_host_add #(
   logic            pend_zero;
   logic            lo_nz;
   logic [  HI_W:0] sum;
-  logic [  HI_W:0] w_minus_hi;  // w - hi, borrow in the top bit
+  logic [  HI_W:0] w_minus_hi;  // w - hi
   logic [  HI_W:0] w_minus_hi_1;  // w - hi - 1, beside it
   logic [  HI_W:0] hi_minus_w;
   logic [  LO_W:0] lo_neg;
@@ -63,16 +63,16 @@ module km_time_host_add #(
   assign hi_minus_w   = {1'b0, pend_hi} - (HI_W + 1)'(a1_mag_q);
   assign lo_neg       = (LO_W + 1)'(1) << LO_W;
   assign same_sign    = pend_zero || (pend_neg_i == a1_neg_q);
-  // w > hi + lo: w - hi >= 1 with lo = 0, or w - hi >= 1 and lo != 0 leaves (w - hi - 1) + rest
-  assign w_wins       = !w_minus_hi[HI_W] && (w_minus_hi[HI_W-1:0] != '0);
+  // w > hi + lo/2^24 with w whole: w > hi; a compare beside the subtracts, off their carry
+  assign w_wins       = (HI_W + 1)'(a1_mag_q) > {1'b0, pend_hi};
 
   logic [LO_W:0] lo_rest;  // 2^24 - lo, below 2^24 when lo != 0
   assign lo_rest = lo_neg - {1'b0, pend_lo};
 
-  // top bits: the borrow is known from w_minus_hi, the rest's top bit is 0 where it is used
+  // top bits: the sign is known from w_wins, the rest's top bit is 0 where it is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{w_minus_hi_1[HI_W], hi_minus_w[HI_W], lo_rest[LO_W]};
+  assign unused_top = ^{w_minus_hi[HI_W], w_minus_hi_1[HI_W], hi_minus_w[HI_W], lo_rest[LO_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk or negedge rst_n) begin
