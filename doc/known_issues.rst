@@ -113,6 +113,10 @@ Weaknesses
   the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
   time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
   testbench now adds that lag to the tc.
+* formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
+  decides); with counts drawn at random the run trips its own environment assumption
+  ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The
+  count key is covered by the proof formal_sync_perm (prove and cover pass).
 * Network model: CS and CA reach the SMs through the switch (flooded), not as a compression
   master's echo; a compression master joins on the first IN it takes and has no clique
   detection of its own; peer SMs correct their offset only (no rate loop), so between

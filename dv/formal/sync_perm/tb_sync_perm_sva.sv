@@ -87,6 +87,7 @@ module tb_sync_perm_sva;
     p.prio = 8'($urandom % 4);  // few priorities, so ties are common
     p.ic = $urandom;
     p.membership = $urandom;
+    p.cnt = '0;  // equal counts: priority decides (the count key is proved by formal_sync_perm)
     return p;
   endfunction
 
@@ -109,11 +110,12 @@ module tb_sync_perm_sva;
               && ($urandom % 16 == 0)) begin
             watch.perm_ns = now_q + km_ns_t'(MARGIN + SLACK + $urandom % 500);
             // half of the time a tie with a queued entry of the same channel: same type and
-            // priority, and for CS and CA the same point if it is far enough ahead
+            // count and priority, and for CS and CA the same point if it is far enough ahead
             for (int i = 0; i < DEPTH; i++) begin
               if (u_dut.vld_q[i] && (u_dut.ent_q[i].ch == watch.ch) && ($urandom % 2 == 0)) begin
                 watch.pcf_type = u_dut.ent_q[i].pcf_type;
                 watch.prio = u_dut.ent_q[i].prio;
+                watch.cnt = u_dut.ent_q[i].cnt;
                 if ((u_dut.ent_q[i].perm_ns - now_q) >= km_ns_t'(MARGIN + SLACK)) begin
                   watch.perm_ns = u_dut.ent_q[i].perm_ns;
                 end
