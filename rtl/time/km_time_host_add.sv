@@ -1,5 +1,5 @@
 // Host correction write: adds the written signed ns exactly to the unapplied rest of the host
-// term (sign and magnitude, 2^-24 ns) in two cycles, holding the term's drain meanwhile.
+// term (sign and magnitude, 2^-24 ns) in three cycles, holding the term's drain meanwhile.
 module km_time_host_add #(
     parameter int MAG_W = 57
 ) (
@@ -38,7 +38,7 @@ module km_time_host_add #(
     end
   end
 
-  // ---------------------------------------------------------------- a2: sum, loaded at once
+  // ---------------------------------------------------------------- a2: candidate sums
   // With pending p = hi + lo/2^24 and written w (whole ns): same sign, |p| + w; opposite signs,
   // w > |p|: sign of w, w - hi - 1 + (2^24 - lo)/2^24 when lo != 0; else sign of p, hi - w, lo.
   logic [HI_W-1:0] pend_hi;
@@ -75,29 +75,50 @@ module km_time_host_add #(
   assign unused_top = ^{w_minus_hi[HI_W], w_minus_hi_1[HI_W], hi_minus_w[HI_W], lo_rest[LO_W]};
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // a2 registers the three candidate sums and the choice; a3 picks one and loads it
+  logic             a2_vld_q;
+  logic             a2_same_q;
+  logic             a2_wins_q;
+  logic             a2_neg_w_q;
+  logic             a2_neg_p_q;
+  logic [MAG_W-1:0] a2_sum_q;  // same sign, saturated
+  logic [MAG_W-1:0] a2_win_q;  // opposite, w larger
+  logic [MAG_W-1:0] a2_lose_q;  // opposite, the rest larger
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      a2_vld_q   <= 1'b0;
+      a2_same_q  <= 1'b0;
+      a2_wins_q  <= 1'b0;
+      a2_neg_w_q <= 1'b0;
+      a2_neg_p_q <= 1'b0;
+      a2_sum_q   <= '0;
+      a2_win_q   <= '0;
+      a2_lose_q  <= '0;
       load_o     <= 1'b0;
       load_neg_o <= 1'b0;
       load_mag_o <= '0;
     end else begin
-      load_o <= a1_vld_q;
+      a2_vld_q <= a1_vld_q;
       if (a1_vld_q) begin
-        if (same_sign) begin
-          load_neg_o <= a1_neg_q;
-          load_mag_o <= sum[HI_W] ? '1 : {sum[HI_W-1:0], pend_lo};  // saturates
-        end else if (w_wins) begin
-          load_neg_o <= a1_neg_q;
-          load_mag_o <= lo_nz ? {w_minus_hi_1[HI_W-1:0], lo_rest[LO_W-1:0]} :
-              {w_minus_hi[HI_W-1:0], {LO_W{1'b0}}};
-        end else begin
-          load_neg_o <= pend_neg_i;
-          load_mag_o <= {hi_minus_w[HI_W-1:0], pend_lo};
-        end
+        a2_same_q <= same_sign;
+        a2_wins_q <= w_wins;
+        a2_neg_w_q <= a1_neg_q;
+        a2_neg_p_q <= pend_neg_i;
+        a2_sum_q <= sum[HI_W] ? '1 : {sum[HI_W-1:0], pend_lo};
+        a2_win_q   <= lo_nz ? {w_minus_hi_1[HI_W-1:0], lo_rest[LO_W-1:0]} :
+            {w_minus_hi[HI_W-1:0], {LO_W{1'b0}}};
+        a2_lose_q <= {hi_minus_w[HI_W-1:0], pend_lo};
+      end
+      load_o <= a2_vld_q;
+      if (a2_vld_q) begin
+        load_neg_o <= (a2_same_q || a2_wins_q) ? a2_neg_w_q : a2_neg_p_q;
+        load_mag_o <= a2_same_q ? a2_sum_q : (a2_wins_q ? a2_win_q : a2_lose_q);
       end
     end
   end
 
-  assign hold_o = a1_vld_q;
+  // the term must not drain until the sum is loaded
+  assign hold_o = a1_vld_q || a2_vld_q;
 
 endmodule
