@@ -898,3 +898,17 @@ tb_sync_clique            +100     two synchronizing SMs step 500 ns at 600 µs:
                                    and it integrates again (2 integrations, at least one clique
                                    event, one loss of cycles); MEASURED from cycle 100
 ========================  =======  ==========================================================
+
+Results, bench, seeds as in ``sync_net.mk``:
+
+* Before the integration window (the design at the start of this round): tb_sync_faulty_early_ch1_p100
+  fails: the client integrates on the faulty SM, loses its cycles every two integration cycles
+  (35 times) and sits 99 ns from global time (MEASURED 100.3 ns). tb_sync_prio_degraded fails:
+  SYNC_MEMBERSHIP 0x8 (the degraded master's), 31 ns behind on average. tb_host_corr fails:
+  every negative correction is 1 ns short (−1 moves nothing, −5 moves −4, −123,457 moves
+  −123,456); positive ones are exact. tb_sync_sel_member passes there too: selection by
+  membership across channels was right, only never run at the top level.
+* With the PHY lag in the transparent clock, tb_sync_sc on that design went from 11.7 ns
+  (mean −8.4 ns) to 2.5 ns (mean −1.2 ns): its PCFs reach the pins 4.9-13.7 ns (mean 9.2 ns)
+  after the model's arrival time. Its second IN, 10 ns after the first, waits 58 ns in the
+  switch's egress queue, in its tc.
