@@ -10,7 +10,12 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
+  before integration on the best IN (queue and slot by priority alone, any IN integrates at
+  once, also after an async clique). With those three rules put back in a scratch copy of the
+  RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
+  specified rules it reports 479 (queue order, slot choice, integration point). The model is
+  to follow ``units/sync.rst``.
 
 Not built or not run
 --------------------
@@ -96,17 +101,22 @@ Weaknesses
   lie); a timing-faulty master with as many bits as the good one on a two-channel system
   cannot be told apart (voting across three channels is not built); with INT_WINDOW below the
   bound, a master leading the good ones by more than INT_WINDOW captures the node once, until
-  the clique restart's whole-cycle window. SM at the window bound with
+  the async clique restart's whole-cycle window. SM at the window bound with
   ``max_tx_delay < precision + 64``: the first IN after integration can be due less than LEAD
   ahead. SYNC_CFG refuses only the enabling writes (CTRL.EN, SYNC_CTRL.ROLE): a later write of a
   timing register or a commit that changes a port rate is not refused, only reported in
-  SYNC_CFG. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves less margin is released as soon
-  as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the register reset values (32 counted
-  bits, threshold 2).
+  SYNC_CFG, and an enabling write fewer than 4 core cycles after the last timing write is
+  judged on the configuration before it. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves
+  less margin is released as soon as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the
+  register reset values (32 counted bits, threshold 2).
   The 8.5-18 ns by which synchronized time sat behind global time in the top-level tests was
   the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
   time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
   testbench now adds that lag to the tc.
+* formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
+  decides); with counts drawn at random the run trips its own environment assumption
+  ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The
+  count key is covered by the proof formal_sync_perm (prove and cover pass).
 * Network model: CS and CA reach the SMs through the switch (flooded), not as a compression
   master's echo; a compression master joins on the first IN it takes and has no clique
   detection of its own; peer SMs correct their offset only (no rate loop), so between
