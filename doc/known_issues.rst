@@ -27,7 +27,9 @@ Not built or not run
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
 * ``make test`` takes about 55 CPU-minutes (52 tests; ``.ci/run`` 12 min 36 s on 8 cores): on a
-  2-core machine about half an hour, more than the ten minutes aimed at there.
+  2-core machine about half an hour, more than the ten minutes aimed at there. The 21
+  synchronization tests of ``dv/tb/sync_net.mk`` add about 33 CPU-minutes (85-120 s each, run
+  two at a time on a loaded machine): about 45 minutes for ``make test`` on 2 cores.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 

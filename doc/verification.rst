@@ -912,3 +912,16 @@ Results, bench, seeds as in ``sync_net.mk``:
   (mean −8.4 ns) to 2.5 ns (mean −1.2 ns): its PCFs reach the pins 4.9-13.7 ns (mean 9.2 ns)
   after the model's arrival time. Its second IN, 10 ns after the first, waits 58 ns in the
   switch's egress queue, in its tc.
+* With the integration window, the membership key and the exact host term, every test above
+  passes. MEASURED (ns, worst after cycle 100): faulty early ch1 2.8 / 2.5, early ch0 2.9 / 2.4,
+  late ch0 2.9 / 2.4, late ch1 2.8 / 2.5 (+100 / −100 ppm), each with one integration and no
+  clique event; prio_degraded 2.2 (0x7); sel_member 2.8 (0x3); sel_mean 2.8 (0xF); net_queue
+  1.9 / 2.3 (INs queued up to 1.35 µs); net_cm 2.0 / 1.9; join 3.0; clique 2.2 (two clique
+  events, integrated again); cold_sm 2.0 (cycle 0 from the CA, compressed membership 0x7);
+  host_corr: all ten exact, at most 0.25 ns off 2 ns per cycle.
+* Run time: 85-120 CPU-seconds each (tb_host_corr 51 s), the top-level build shared.
+
+Not covered: a faulty master with more membership bits than the good one (a limit of the fault
+hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still draining; the
+most negative HOST_CORR (its slew takes seconds); CS or CA lost, late or from two SMs at once at
+the top level; a compression master that fails.
