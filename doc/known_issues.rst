@@ -40,6 +40,11 @@ Not covered by a project test
   peer SMs, no foreign CS, no CS or CA lost or late) and one clique (the whole cluster stepping
   500 ns); the other startup and clique cases (foreign CS, CA timeouts, STABLE) are in the unit
   bench only.
+* SYNC_CFG (the frame and expected_pit bounds, the refused enabling write, the window clamp),
+  MEMB_IGNORE, an integration window open while an SM's CS, CA or timeout is due, and the
+  catch-up of a wholly passed cycle at the window bound: no project test checks them directly
+  (tb_sync_clique and tb_sync_join run the whole-cycle window; the window assertions run in
+  every test).
 * A COMMIT_CYCLE write while armed [S4] and a cycle jump across the 32-bit wrap: no project
   test (the re-check on a cycle jump is tested).
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
