@@ -24,8 +24,8 @@ steps backward.
 Corrections. Two pending terms in sign and exact magnitude (2^-24 ns): the sync term (ns ×
 2^16), overwritten by every ``corr_vld`` [S3], drains first; the host term drains when the sync
 term is idle. A HOST_CORR write (signed ns, the most negative value included) is added exactly to
-what is left of the host term, in three cycles during which the term does not drain (writes
-come at least three cycles apart). Each cycle a term gives at most ``slew_max``; a 24-bit
+what is left of the host term, in two cycles during which the term does not drain (writes
+come at least two cycles apart). Each cycle a term gives at most ``slew_max``; a 24-bit
 subtract per cycle. ``slew_max`` 0 never drains.
 
 Cycles. ``origin_vld`` sets ``ic_num`` and ``ic_start`` without touching time [S6]. The next
@@ -41,5 +41,5 @@ cycles. SM, SC: origin, clear and ``sync_ok`` come from the sync engine.
 
 Checks: time strictly increasing and stepping at most 4 ns, cc implies ic, cc pulses on ic
 pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes
-at least three cycles apart. A private smoke bench ran the free role, host and sync corrections,
+at least two cycles apart. A private smoke bench ran the free role, host and sync corrections,
 an SC origin off a cc boundary, origin clear and a rate trim (before the exact host add).

@@ -78,9 +78,9 @@ module km_time_base_chk
   assert property (@(posedge clk) disable iff (!rst_n) host_amt_vld |-> !$past(sync_busy))
   else $error("km_time_base: both correction terms drained in one cycle");
 
-  // a host write is added to the rest of the term in three cycles: writes come three apart
+  // a host write is added to the rest of the term in two cycles: writes come at least two apart
   a_host_we_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) host_we |=> !host_we ##1 !host_we)
+  assert property (@(posedge clk) disable iff (!rst_n) host_we |=> !host_we)
   else $error("km_time_base: HOST_CORR written on consecutive cycles");
 
   c_host_drain :

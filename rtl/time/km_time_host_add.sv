@@ -1,5 +1,5 @@
 // Host correction write: adds the written signed ns exactly to the unapplied rest of the host
-// term (sign and magnitude, 2^-24 ns) in three cycles, holding the term's drain meanwhile.
+// term (sign and magnitude, 2^-24 ns) in two cycles, holding the term's drain meanwhile.
 module km_time_host_add #(
     parameter int MAG_W = 57
 ) (
@@ -38,7 +38,7 @@ module km_time_host_add #(
     end
   end
 
-  // ---------------------------------------------------------------- a2: candidate sums
+  // ---------------------------------------------------------------- a2: sum, loaded at once
   // With pending p = hi + lo/2^24 and written w (whole ns): same sign, |p| + w; opposite signs,
   // w > |p|: sign of w, w - hi - 1 + (2^24 - lo)/2^24 when lo != 0; else sign of p, hi - w, lo.
   logic [HI_W-1:0] pend_hi;
@@ -46,7 +46,7 @@ module km_time_host_add #(
   logic            pend_zero;
   logic            lo_nz;
   logic [  HI_W:0] sum;
-  logic [  HI_W:0] w_minus_hi;  // w - hi
+  logic [  HI_W:0] w_minus_hi;  // w - hi, borrow in the top bit
   logic [  HI_W:0] w_minus_hi_1;  // w - hi - 1, beside it
   logic [  HI_W:0] hi_minus_w;
   logic [  LO_W:0] lo_neg;
@@ -63,62 +63,41 @@ module km_time_host_add #(
   assign hi_minus_w   = {1'b0, pend_hi} - (HI_W + 1)'(a1_mag_q);
   assign lo_neg       = (LO_W + 1)'(1) << LO_W;
   assign same_sign    = pend_zero || (pend_neg_i == a1_neg_q);
-  // w > hi + lo/2^24 with w whole: w > hi; a compare beside the subtracts, off their carry
-  assign w_wins       = (HI_W + 1)'(a1_mag_q) > {1'b0, pend_hi};
+  // w > hi + lo: w - hi >= 1 with lo = 0, or w - hi >= 1 and lo != 0 leaves (w - hi - 1) + rest
+  assign w_wins       = !w_minus_hi[HI_W] && (w_minus_hi[HI_W-1:0] != '0);
 
   logic [LO_W:0] lo_rest;  // 2^24 - lo, below 2^24 when lo != 0
   assign lo_rest = lo_neg - {1'b0, pend_lo};
 
-  // top bits: the sign is known from w_wins, the rest's top bit is 0 where it is used
+  // top bits: the borrow is known from w_minus_hi, the rest's top bit is 0 where it is used
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_top;
-  assign unused_top = ^{w_minus_hi[HI_W], w_minus_hi_1[HI_W], hi_minus_w[HI_W], lo_rest[LO_W]};
+  assign unused_top = ^{w_minus_hi_1[HI_W], hi_minus_w[HI_W], lo_rest[LO_W]};
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // a2 registers the three candidate sums and the choice; a3 picks one and loads it
-  logic             a2_vld_q;
-  logic             a2_same_q;
-  logic             a2_wins_q;
-  logic             a2_neg_w_q;
-  logic             a2_neg_p_q;
-  logic [MAG_W-1:0] a2_sum_q;  // same sign, saturated
-  logic [MAG_W-1:0] a2_win_q;  // opposite, w larger
-  logic [MAG_W-1:0] a2_lose_q;  // opposite, the rest larger
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a2_vld_q   <= 1'b0;
-      a2_same_q  <= 1'b0;
-      a2_wins_q  <= 1'b0;
-      a2_neg_w_q <= 1'b0;
-      a2_neg_p_q <= 1'b0;
-      a2_sum_q   <= '0;
-      a2_win_q   <= '0;
-      a2_lose_q  <= '0;
       load_o     <= 1'b0;
       load_neg_o <= 1'b0;
       load_mag_o <= '0;
     end else begin
-      a2_vld_q <= a1_vld_q;
+      load_o <= a1_vld_q;
       if (a1_vld_q) begin
-        a2_same_q <= same_sign;
-        a2_wins_q <= w_wins;
-        a2_neg_w_q <= a1_neg_q;
-        a2_neg_p_q <= pend_neg_i;
-        a2_sum_q <= sum[HI_W] ? '1 : {sum[HI_W-1:0], pend_lo};
-        a2_win_q   <= lo_nz ? {w_minus_hi_1[HI_W-1:0], lo_rest[LO_W-1:0]} :
-            {w_minus_hi[HI_W-1:0], {LO_W{1'b0}}};
-        a2_lose_q <= {hi_minus_w[HI_W-1:0], pend_lo};
-      end
-      load_o <= a2_vld_q;
-      if (a2_vld_q) begin
-        load_neg_o <= (a2_same_q || a2_wins_q) ? a2_neg_w_q : a2_neg_p_q;
-        load_mag_o <= a2_same_q ? a2_sum_q : (a2_wins_q ? a2_win_q : a2_lose_q);
+        if (same_sign) begin
+          load_neg_o <= a1_neg_q;
+          load_mag_o <= sum[HI_W] ? '1 : {sum[HI_W-1:0], pend_lo};  // saturates
+        end else if (w_wins) begin
+          load_neg_o <= a1_neg_q;
+          load_mag_o <= lo_nz ? {w_minus_hi_1[HI_W-1:0], lo_rest[LO_W-1:0]} :
+              {w_minus_hi[HI_W-1:0], {LO_W{1'b0}}};
+        end else begin
+          load_neg_o <= pend_neg_i;
+          load_mag_o <= {hi_minus_w[HI_W-1:0], pend_lo};
+        end
       end
     end
   end
 
-  // the term must not drain until the sum is loaded
-  assign hold_o = a1_vld_q || a2_vld_q;
+  assign hold_o = a1_vld_q;
 
 endmodule
