@@ -22,6 +22,12 @@ failures, not counted.
   (SOF 882,013 ns) was still on the pins when ``tx_octets`` was read (882,581 ns). A readback
   race of the testbench, not a wrong count: the readback has no allowance for a frame on the
   pins at the read.
+* unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
+  before integration on the best IN (queue and slot by priority alone, any IN integrates at
+  once, also after an async clique). With those three rules put back in a scratch copy of the
+  RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
+  specified rules it reports 479 (queue order, slot choice, integration point). The model is
+  to follow ``units/sync.rst``.
 
 Not built or not run
 --------------------
@@ -33,8 +39,9 @@ Not built or not run
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
 * ``make test`` took about 55 CPU-minutes with 52 tests (``.ci/run`` 12 min 36 s on 8 cores);
-  the nine receive and statistics tests add about 9 CPU-minutes (61 tests): on a 2-core machine
-  well over half an hour, more than the ten minutes aimed at there.
+  the nine receive and statistics tests add about 9 CPU-minutes and the 21 synchronization tests
+  of ``dv/tb/sync_net.mk`` about 33 CPU-minutes: on a 2-core machine well over the ten minutes
+  aimed at there (measured figure in the README).
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
@@ -47,7 +54,15 @@ Not built or not run
 Not covered by a project test
 -----------------------------
 
-* SM startup through CS/CA and clique detection: unit bench only, no top-level test.
+* SM startup and clique detection at the top level: one cold start (the block's CS answered by
+  peer SMs, no foreign CS, no CS or CA lost or late) and one clique (the whole cluster stepping
+  500 ns); the other startup and clique cases (foreign CS, CA timeouts, STABLE) are in the unit
+  bench only.
+* SYNC_CFG (the frame and expected_pit bounds, the refused enabling write, the window clamp),
+  MEMB_IGNORE, an integration window open while an SM's CS, CA or timeout is due, and the
+  catch-up of a wholly passed cycle at the window bound: no project test checks them directly
+  (tb_sync_clique and tb_sync_join run the whole-cycle window; the window assertions run in
+  every test).
 * A cycle jump across the 32-bit wrap: no project test (COMMIT_CYCLE writes while armed are in
   tb_commit_load, tb_commit_move_lead and tb_commit_recheck_lead).
 * A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
@@ -133,11 +148,37 @@ Weaknesses
   the scheduler's frames staged before the swap, the ingress windows of the old bank and the
   second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
   armed without sync holds its swap until sync returns or its target passes (code 14).
-* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; integration uses the first IN
-  released, not the best one; corrections are whole nanoseconds; the acceptance window must
-  close inside the integration cycle (``expected_pit + precision + 64 < ic_dur``).
-  Synchronized time sits 8.5 ns (one peer SM) to 18 ns (compression masters) behind global time
-  in the top-level tests: inside the 40 ns target, cause not diagnosed.
+* ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
+  nanoseconds. Fault hypothesis limits of integration and selection: a master that claims more
+  configured membership bits than the good source wins (one vote cannot expose a plausible
+  lie); a timing-faulty master with as many bits as the good one on a two-channel system
+  cannot be told apart (voting across three channels is not built); with INT_WINDOW below the
+  bound, a master leading the good ones by more than INT_WINDOW captures the node once, until
+  the async clique restart's whole-cycle window. SM at the window bound with
+  ``max_tx_delay < precision + 64``: the first IN after integration can be due less than LEAD
+  ahead. SYNC_CFG refuses only the enabling writes (CTRL.EN, SYNC_CTRL.ROLE): a later write of a
+  timing register or a commit that changes a port rate is not refused, only reported in
+  SYNC_CFG, and an enabling write fewer than 4 core cycles after the last timing write is
+  judged on the configuration before it. SYNC_CFG.FRAME assumes tc = 0: a PCF whose tc leaves
+  less margin is released as soon as it is queued. SYNC_CFG.ASYNC_MINORITY is set at the
+  register reset values (32 counted bits, threshold 2).
+  The 8.5-18 ns by which synchronized time sat behind global time in the top-level tests was
+  the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
+  time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
+  testbench now adds that lag to the tc.
+* formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
+  decides); with counts drawn at random the run trips its own environment assumption
+  ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The
+  count key is covered by the proof formal_sync_perm (prove and cover pass).
+* Network model: CS and CA reach the SMs through the switch (flooded), not as a compression
+  master's echo; a compression master joins on the first IN it takes and has no clique
+  detection of its own; peer SMs correct their offset only (no rate loop), so between
+  corrections they drift apart by up to 4 ns per 20 µs cycle at ±100 ppm; the switch egress is
+  one FIFO per port with no priority for PCFs (a worse queueing delay than a TT switch, all of it
+  in the tc). Global time is the mean of the clocks of the SMs not marked faulty.
+* Testbench model of a client's cycles (``opt sc_cycles``, ``km_tb_sync.c``) still integrates
+  on the first IN released (no integration window, no key); its cases have one SM, where the
+  two rules give the same origin.
 * ``km_buf_mgr`` settle at a commit: a frame with a copy dropped at push (``q_drop``) counts as
   started; an RC VL that becomes TT is outside the rule (its queued RC frames leave as RC); a
   started TT frame whose VL becomes RC is flushed. When a target moves or a commit fails while

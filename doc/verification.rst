@@ -657,9 +657,8 @@ per channel the frames seen per class and aborted. tb_rx_vl hits every receive v
 Not yet covered
 ---------------
 
-* Synchronization: SM startup (CS/CA; the SM tests integrate on a peer's IN), clique
-  detection, peer SM clocks with their own ppm. The SM role and compression masters are in
-  tb_pcf_rc_jitter and tb_sm_dispatch.
+* Synchronization: SM startup and clique detection have one top-level case each
+  (tb_sync_cold_sm, tb_sync_clique); the rest of the protocol is in the unit bench.
 * Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
   built in the RTL either), the commit landing on a TT dispatch and a rate change.
 * tt_late and tt_flush at the top level.
@@ -700,8 +699,9 @@ Model limits
 
 * Transaction level: no arbitration timing; RC checked against eligibility and a jitter bound,
   BE order only.
-* The compression master ORs memberships inside a fixed window and sends at its end, with its
-  permanence point compressed from the INs' (no compression-function delay of its own).
+* The transparent compression master (no ``delay``, tb_sm_dispatch) ORs memberships inside a
+  fixed window and sends at its end with the compressed point in its tc; the one with a delay
+  is described under "Synchronization against the network model".
 * Without the time-base probe the testbench assumes free-running cycles from local time 0.
 
 Receive policing and window-register tests
@@ -996,3 +996,111 @@ the block.
 Run times (walltime, 8-core machine at a load of about 15): tb_commit_load 244 s (4.0 ms of
 simulated time), tb_commit_load_flight 476 s before the settle-pass wait (5 ms), the directed
 tests 20-60 s each, builds 3-5 min per configuration.
+
+Synchronization against the network model
+-----------------------------------------
+
+Cases from ``dv/tests/gen/gen_sync_net.py``, make fragment ``dv/tb/sync_net.mk``, checks in
+``dv/tb/km_tb_syncchk.c``. Network model (``kmm_net.c``), written from the clock
+synchronization section of the reference document (TTEthernet: Theory, Concepts and
+Applications, Clock Synchronization Principles: transparent clock, permanence, compression
+function, acceptance windows, membership):
+
+::
+
+  SM (own clock) ─link─► switch: store, latency, FIFO per egress port ─link─► block / peers
+                          └─ tc += wait + residence + sender's link ─┘
+  SM ──IN──► CM (own clock): points in the window after the first ─► median / mean
+             ─► IN at that point + compression delay, membership = OR ─► everyone
+
+* Switch egress: one FIFO per port (the block and each peer), busy for preamble, frame and IFG;
+  the queueing delay is in the transparent clock with the switch latency.
+* PHY lag: a network PCF starts on the receive pins a little after the model has it there (the
+  PHY model waits for its clock edge, the lane and the frame before it). The testbench predicts
+  its SFD when the PHY model takes it, adds the lag to the tc as a switch egress would (FCS
+  rebuilt) and checks the SFD against the prediction (1 ns).
+* Peer clocks: ``peer sm|cm ... ppm=seed`` draws the peer's oscillator offset from ±100 ppm on
+  the seed. ``sync=1``: the SM corrects its clock at each window close of its own cycle from the
+  in-schedule INs it hears, by the block's rule (most membership bits, then one value, mean of
+  two, median), its own IN included when no compression master is on the network; the
+  correction slews in over 2 µs. IN dispatches on whole ns put the rest in the tc.
+* Global time: the mean of the clocks of the SMs not marked ``faulty=1`` (simulation time when
+  no SM has a clock of its own); the testbench measures synchronized time against it.
+* Compression master with ``delay=<ns>``: takes the INs of SMs and the block (one per source)
+  inside its acceptance window (SM_DISPATCH + MAX_TX_DELAY ± PRECISION on its clock),
+  compresses the permanence points inside the observation window (``window`` ns after the
+  first: one value, mean of two, median of an odd count, mean of the middle two), sends the IN
+  at the compressed point plus the delay on its clock (tc: the send's rounding) with the union
+  of the memberships, and corrects its clock so the compressed point lands on its schedule. On
+  such a channel the switch gives INs of SMs and the block to the compression masters only.
+  The block's acceptance window follows the reference's: ``EXPECTED_PIT = SM_DISPATCH + 2 ×
+  MAX_TX_DELAY + delay``. Without ``delay`` the compression master is the transparent one of
+  tb_sm_dispatch (sent at its window close, no delay of its own).
+* ``step=<ns> step_at=<ns>``: the SM's clock steps at that global time.
+
+Checks (case options): ``expect_membership`` (SYNC_MEMBERSHIP at the end), ``expect_integrations``,
+``expect_cliques``, ``min_cliques`` (SYNC_EVENTS), ``max_ic_losses`` (falls of the block's
+IC_VALID after the first integration), ``sync_tol`` (mean error), ``reg int_window``; in the
+free role ``opt host_corr <ns> <at>`` writes HOST_CORR when the previous term is done and checks
+that time − 2 ns × core cycle moves by exactly that value (2^-16 ns probe), by at most
+SLEW_MAX per cycle, and that time never steps back.
+
+========================  =======  ==========================================================
+test                      ppm      case
+========================  =======  ==========================================================
+tb_sync_faulty_early_ch1  ±100     good SM on ch0 (3 bits), faulty SM on ch1 (1 bit) 100 ns
+_p100 / _m100                      early; INT_WINDOW 200 ns. One integration, on the good SM
+                                   (SYNC_MEMBERSHIP 0x7), no clique event, no loss of cycles,
+                                   MEASURED within 40 ns
+tb_sync_faulty_early_ch0  ±100     the same with the channels swapped
+tb_sync_faulty_late_ch0,  ±100     the faulty SM 100 ns late, on either channel
+tb_sync_faulty_late_ch1
+tb_sync_prio_degraded     +100     both SMs on both channels: priority 7 with one bit, 30 ns
+                                   late (in schedule) against priority 3 with three bits: the
+                                   healthy one is selected (0x7, mean error within 8 ns)
+tb_sync_sel_member        +100     ch0: 2 bits on time; ch1: 1 bit 25 ns late: ch0's IN alone
+                                   (0x3, within 8 ns)
+tb_sync_sel_mean          −100     ch0: 2 bits 10 ns early; ch1: 2 other bits 10 ns late: the
+                                   mean (0xF, within 5 ns)
+tb_host_corr              seed     free role, SLEW_MAX 0.25 ns: +1, −1, −5, +5, +37, −1,000,
+                                   +1,000, +40,000, −123,457, +3 ns, each exact and slewed
+tb_sync_net_queue         ±100     three synchronizing SMs with their own clocks on both
+_p100 / _m100                      channels, 1,505-byte RC frames of a peer ES every 19,980 ns
+                                   queue the INs at the switch egress ports; MEASURED
+tb_sync_net_cm            ±100     the same through a compression master per channel (window
+_p100 / _m100                      200 ns, delay 1 µs, own clocks); MAX_TX_DELAY 5 µs,
+                                   EXPECTED_PIT 12 µs; MEASURED
+tb_sync_join              −100     SC enabled 500 µs after a running cluster of three
+                                   synchronizing SMs: one integration, no clique
+tb_sync_clique            +100     two synchronizing SMs step 500 ns at 600 µs: the block's
+                                   cluster is a clique of its own; clique detection restarts it
+                                   and it integrates again (2 integrations, at least one clique
+                                   event, one loss of cycles); MEASURED from cycle 100
+========================  =======  ==========================================================
+
+Results, bench, seeds as in ``sync_net.mk``:
+
+* Before the integration window (the design at the start of this round): tb_sync_faulty_early_ch1_p100
+  fails: the client integrates on the faulty SM, loses its cycles every two integration cycles
+  (35 times) and sits 99 ns from global time (MEASURED 100.3 ns). tb_sync_prio_degraded fails:
+  SYNC_MEMBERSHIP 0x8 (the degraded master's), 31 ns behind on average. tb_host_corr fails:
+  every negative correction is 1 ns short (−1 moves nothing, −5 moves −4, −123,457 moves
+  −123,456); positive ones are exact. tb_sync_sel_member passes there too: selection by
+  membership across channels was right, only never run at the top level.
+* With the PHY lag in the transparent clock, tb_sync_sc on that design went from 11.7 ns
+  (mean −8.4 ns) to 2.5 ns (mean −1.2 ns): its PCFs reach the pins 4.9-13.7 ns (mean 9.2 ns)
+  after the model's arrival time. Its second IN, 10 ns after the first, waits 58 ns in the
+  switch's egress queue, in its tc.
+* With the integration window, the membership key and the exact host term, every test above
+  passes. MEASURED (ns, worst after cycle 100): faulty early ch1 2.8 / 2.5, early ch0 2.9 / 2.4,
+  late ch0 2.9 / 2.4, late ch1 2.8 / 2.5 (+100 / −100 ppm), each with one integration and no
+  clique event; prio_degraded 2.2 (0x7); sel_member 2.8 (0x3); sel_mean 2.8 (0xF); net_queue
+  1.9 / 2.3 (INs queued up to 1.35 µs); net_cm 2.0 / 1.9; join 3.0; clique 2.2 (two clique
+  events, integrated again); cold_sm 2.0 (cycle 0 from the CA, compressed membership 0x7);
+  host_corr: all ten exact, at most 0.25 ns off 2 ns per cycle.
+* Run time: 85-120 CPU-seconds each (tb_host_corr 51 s), the top-level build shared.
+
+Not covered: a faulty master with more membership bits than the good one (a limit of the fault
+hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still draining; the
+most negative HOST_CORR (its slew takes seconds); CS or CA lost, late or from two SMs at once at
+the top level; a compression master that fails.

@@ -12,12 +12,14 @@ module km_time_base
     output km_time_t time_all_time_o
 );
   localparam int FRAC_W = 24;  // internal fraction of a ns
-  localparam int LO_W = 32;  // {ns[7:0], frac}: low half of the split add
-  localparam int HI_W = 64 + FRAC_W - LO_W;  // ns[63:8]
+  localparam int LO_W = 32;  // {ns[7:0], frac}: low part of the split add
+  localparam int MID_W = 24;  // ns[31:8]
+  localparam int HI_W = 64 + FRAC_W - LO_W - MID_W;  // ns[63:32]
   localparam int STEP_W = 26;  // INC + slew < 4 ns in 2^-24 ns
   localparam int CYC_W = 32;
   localparam int SYNC_MAG_W = 48;  // 40-bit corr (16 fraction bits) << 8
-  localparam int HOST_MAG_W = 56;  // 32-bit ns << 24
+  localparam int HOST_MAG_W = 57;  // 33-bit ns << 24: the sum of host writes, saturated
+  localparam int CORR_W = 40;  // sync correction, ns x 2^16
   localparam logic [STEP_W-1:0] INC_NOM = STEP_W'(2) << FRAC_W;  // 2 ns per 500 MHz cycle
 
   typedef enum logic [1:0] {
@@ -26,31 +28,40 @@ module km_time_base
     NXT_RDY  // next start valid, compare against time
   } nxt_state_e;
 
-  km_tctl_t              ctl;
-  logic                  role_free;
-  logic     [       3:0] cc_log2;
-  logic     [ CYC_W-1:0] cc_mask;
+  km_tctl_t                  ctl;
+  logic                      role_free;
+  logic     [           3:0] cc_log2;
+  logic     [     CYC_W-1:0] cc_mask;
 
   // ---------------------------------------------------------------- rate and slew
-  logic     [STEP_W-1:0] inc_q;
-  logic     [STEP_W-1:0] step_q;
-  logic                  sync_busy;
+  logic     [    STEP_W-1:0] inc_q;
+  logic     [    STEP_W-1:0] step_q;
+  logic                      sync_busy;
   /* verilator lint_off UNUSEDSIGNAL */  // sync term takes priority; host state seen by the checker
-  logic                  host_busy;
+  logic                      host_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  sync_amt_vld;
-  logic                  sync_amt_neg;
-  logic     [      23:0] sync_amt;
-  logic                  host_amt_vld;
-  logic                  host_amt_neg;
-  logic     [      23:0] host_amt;
-  logic                  slew_vld;
-  logic                  slew_neg;
-  logic     [      23:0] slew_amt;
-  logic                  corr_neg;
-  logic     [      38:0] corr_mag;
-  logic                  host_neg;
-  logic     [      30:0] host_mag;
+  logic                      sync_amt_vld;
+  logic                      sync_amt_neg;
+  logic     [          23:0] sync_amt;
+  logic                      host_amt_vld;
+  logic                      host_amt_neg;
+  logic     [          23:0] host_amt;
+  logic                      slew_vld;
+  logic                      slew_neg;
+  logic     [          23:0] slew_amt;
+  logic                      corr_ld_q;
+  logic                      corr_neg_q;
+  logic     [    CORR_W-1:0] corr_mag_q;
+  logic                      host_hold;
+  logic                      host_ld;
+  logic                      host_ld_neg;
+  logic     [HOST_MAG_W-1:0] host_ld_mag;
+  logic                      host_pend_neg;
+  logic     [HOST_MAG_W-1:0] host_pend_mag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the sync term is overwritten, never added to
+  logic     [SYNC_MAG_W-1:0] sync_pend_mag;
+  logic                      sync_pend_neg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ctl       = sync_time_ctl_i;
   assign role_free = host_all_regs_i.role == KM_ROLE_FREE;
@@ -65,11 +76,37 @@ module km_time_base
     end
   end
 
-  // One's complement magnitude: a negative term is short by 2^-24 ns, far below a time step.
-  assign corr_neg = ctl.corr[39];
-  assign corr_mag = corr_neg ? ~ctl.corr[38:0] : ctl.corr[38:0];
-  assign host_neg = host_all_regs_i.host_corr[31];
-  assign host_mag = host_neg ? ~host_all_regs_i.host_corr[30:0] : host_all_regs_i.host_corr[30:0];
+  // Exact magnitude of the sync correction (two's complement negate), registered once so the
+  // negate is off the slew path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_ld_q  <= 1'b0;
+      corr_neg_q <= 1'b0;
+      corr_mag_q <= '0;
+    end else begin
+      corr_ld_q <= ctl.corr_vld;
+      if (ctl.corr_vld) begin
+        corr_neg_q <= ctl.corr[CORR_W-1];
+        corr_mag_q <= ctl.corr[CORR_W-1] ? -ctl.corr : ctl.corr;
+      end
+    end
+  end
+
+  // A host write is added to what is left of the host term
+  km_time_host_add #(
+      .MAG_W(HOST_MAG_W)
+  ) u_host_add (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we_i      (host_all_regs_i.host_corr_we),
+      .value_i   (host_all_regs_i.host_corr),
+      .pend_neg_i(host_pend_neg),
+      .pend_mag_i(host_pend_mag),
+      .hold_o    (host_hold),
+      .load_o    (host_ld),
+      .load_neg_o(host_ld_neg),
+      .load_mag_o(host_ld_mag)
+  );
 
   // Sync term first; it is overwritten by every measurement [S3] and drains within microseconds.
   km_time_slew #(
@@ -77,12 +114,14 @@ module km_time_base
   ) u_slew_sync (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (ctl.corr_vld),
-      .load_neg_i(corr_neg),
-      .load_mag_i({1'b0, corr_mag, 8'd0}),
+      .load_i    (corr_ld_q),
+      .load_neg_i(corr_neg_q),
+      .load_mag_i({corr_mag_q, 8'd0}),
       .slew_max_i(host_all_regs_i.slew_max),
       .take_i    (1'b1),
       .busy_o    (sync_busy),
+      .neg_o     (sync_pend_neg),
+      .mag_o     (sync_pend_mag),
       .amt_vld_o (sync_amt_vld),
       .amt_neg_o (sync_amt_neg),
       .amt_o     (sync_amt)
@@ -93,12 +132,14 @@ module km_time_base
   ) u_slew_host (
       .clk       (clk),
       .rst_n     (rst_n),
-      .load_i    (host_all_regs_i.host_corr_we),
-      .load_neg_i(host_neg),
-      .load_mag_i({1'b0, host_mag, 24'd0}),
+      .load_i    (host_ld),
+      .load_neg_i(host_ld_neg),
+      .load_mag_i(host_ld_mag),
       .slew_max_i(host_all_regs_i.slew_max),
-      .take_i    (!sync_busy),
+      .take_i    (!sync_busy && !host_hold),
       .busy_o    (host_busy),
+      .neg_o     (host_pend_neg),
+      .mag_o     (host_pend_mag),
       .amt_vld_o (host_amt_vld),
       .amt_neg_o (host_amt_neg),
       .amt_o     (host_amt)
@@ -123,31 +164,47 @@ module km_time_base
   end
 
   // ---------------------------------------------------------------- time counter
-  // Low half adds the step and registers its carry; the high half takes the carry a cycle
-  // later, and the low half is delayed once so {hi_q, lo_dly_q} is consistent every cycle.
-  logic   [LO_W-1:0] lo_q;
+  // Three-part add: the low part adds the step and registers its carry, the middle (ns[31:8])
+  // takes it a cycle later and registers its own, the high part (ns[63:32]) a cycle after that.
+  // The low part is delayed twice and the middle once, so {hi_q, mid_dly_q, lo_dly2_q} is
+  // consistent every cycle. Reset starts the low part two steps ahead, so time reads 0, 2, 4 ns.
+  logic   [ LO_W-1:0] lo_q;
+  logic   [ LO_W-1:0] lo_dly_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only 16 of the 24 fraction bits are broadcast
-  logic   [LO_W-1:0] lo_dly_q;
+  logic   [ LO_W-1:0] lo_dly2_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              carry_q;
-  logic   [HI_W-1:0] hi_q;
-  logic   [  LO_W:0] lo_sum;
-  km_ns_t            ns_now;
+  logic               carry_q;
+  logic   [MID_W-1:0] mid_q;
+  logic   [MID_W-1:0] mid_dly_q;
+  logic               mid_carry_q;
+  logic   [ HI_W-1:0] hi_q;
+  logic   [   LO_W:0] lo_sum;
+  logic   [  MID_W:0] mid_sum;
+  km_ns_t             ns_now;
 
-  assign lo_sum = {1'b0, lo_q} + {{(LO_W + 1 - STEP_W) {1'b0}}, step_q};
-  assign ns_now = {hi_q, lo_dly_q[LO_W-1:FRAC_W]};
+  assign lo_sum  = {1'b0, lo_q} + {{(LO_W + 1 - STEP_W) {1'b0}}, step_q};
+  assign mid_sum = {1'b0, mid_q} + (MID_W + 1)'(carry_q);
+  assign ns_now  = {hi_q, mid_dly_q, lo_dly2_q[LO_W-1:FRAC_W]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lo_q     <= LO_W'(INC_NOM);  // one step ahead of lo_dly_q from reset
-      carry_q  <= 1'b0;
-      hi_q     <= '0;
-      lo_dly_q <= '0;
+      lo_q        <= LO_W'(INC_NOM) << 1;
+      lo_dly_q    <= LO_W'(INC_NOM);
+      lo_dly2_q   <= '0;
+      carry_q     <= 1'b0;
+      mid_q       <= '0;
+      mid_dly_q   <= '0;
+      mid_carry_q <= 1'b0;
+      hi_q        <= '0;
     end else begin
-      lo_q     <= lo_sum[LO_W-1:0];
-      carry_q  <= lo_sum[LO_W];
-      hi_q     <= hi_q + HI_W'(carry_q);
-      lo_dly_q <= lo_q;
+      lo_q        <= lo_sum[LO_W-1:0];
+      carry_q     <= lo_sum[LO_W];
+      lo_dly_q    <= lo_q;
+      lo_dly2_q   <= lo_dly_q;
+      mid_q       <= mid_sum[MID_W-1:0];
+      mid_carry_q <= mid_sum[MID_W];
+      mid_dly_q   <= mid_q;
+      hi_q        <= hi_q + HI_W'(mid_carry_q);
     end
   end
 
@@ -265,7 +322,7 @@ module km_time_base
       time_q <= '0;
     end else begin
       time_q.ns <= ns_now;
-      time_q.frac <= lo_dly_q[FRAC_W-1:FRAC_W-16];
+      time_q.frac <= lo_dly2_q[FRAC_W-1:FRAC_W-16];
       time_q.ic_pulse <= origin_set || (!cycles_clear && ic_hit);
       time_q.cc_pulse <= (origin_set && origin_cc_aligned) ||
           (!cycles_clear && ic_hit && next_is_cc_q);
