@@ -10,12 +10,7 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* unit_ing_check, unit_ing_check_flight: the bench's directed SN cases predate the SN resync rule
-  (a refused frame of a VL with state sets PSN to its SN, ``units/rx.rst``). "SN 4 after 0,
-  MCFL 2" is refused and now sets PSN = 4, so the bench's next case "SN 3 after 0" is refused
-  too, where it expects acceptance; likewise the idle cases after an SN jump and the random
-  phase, whose expected verdicts follow the old rule. The bench needs its expected verdicts
-  taken from the new rule.
+None.
 
 Not built or not run
 --------------------
