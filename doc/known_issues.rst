@@ -18,6 +18,11 @@ failures, not counted.
   the settle table marks it moved only when it appends a copy. Frames are right; the counter
   is not. Every other check passes: 52 of 52 commits on their named cycle, load 93.2 % and
   92.2 %.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
+  a RESERVE TT frame on ch0 at 1 Gbit/s started 258.7 ns after its dispatch (2.825 ms, offset
+  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before);
+  ch1 ``tt_empty`` 80 against the model's 79; ``tt_flush`` 1 and 2 on ch1 and ch2 against 0
+  and 1 (the narrowed-mask count above). The first two are not diagnosed.
 * tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: port 1 ``tt_flush`` reads 3,
   the model 0, one per undone commit (target moved, re-check refused, cycle length changed):
   the stale copy the undo removes is counted, where the buffer section says "release without
@@ -33,7 +38,9 @@ Not built or not run
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
 * ``make test`` takes about 55 CPU-minutes (52 tests; ``.ci/run`` 12 min 36 s on 8 cores): on a
-  2-core machine about half an hour, more than the ten minutes aimed at there.
+  2-core machine about half an hour, more than the ten minutes aimed at there. The commit and
+  host-interface tests of ``dv/tb/commit_load.mk`` and ``dv/tb/commit_cases.mk`` (10 tests) add
+  about 15-25 CPU-minutes, most of it tb_commit_load_flight; not yet timed in a whole run.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 

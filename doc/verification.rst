@@ -828,8 +828,10 @@ Cases from ``dv/tests/gen/gen_commit_load.py`` (make fragment ``dv/tb/commit_loa
 * Named cycle (``opt commit_min n``): a good commit counts when its COMMIT_STATUS and
   RATE_ACTIVE read right after TRANSITION and the pins show a TT frame at a dispatch entry only
   the new bank has, in the target cycle, and one at an entry only the old bank has, in the
-  cycle before. Fewer than n fails. Every TT and RC frame is matched byte for byte by the
-  scoreboard (loss, duplicate, truncation, channel, time).
+  cycle before. Fewer than n fails. With ``load_min`` at least one commit must also send a
+  new-bank TT frame within 400 ns of its boundary on a port whose rate it changes (a commit on
+  the cycle of a TT dispatch and a rate change). Every TT and RC frame is matched byte for byte
+  by the scoreboard (loss, duplicate, truncation, channel, time).
 * Line load (``opt load_min p``, ``load_from``, ``load_to``): per channel, preamble + frame +
   IFG of every frame started in the window (aborted ones included, also MEASURED without them)
   over the window; below p % fails.
@@ -900,11 +902,22 @@ them (seeds of the make fragments):
 ======================  =================================================  ======================
 test                    before                                             after
 ======================  =================================================  ======================
-tb_commit_load          52 of 52 on the named cycle, load 93.0 / 91.5 %;   the same (93.2 / 92.2 %)
-                        fails: ch0 ``tt_flush`` 6, model 3                 and the same failure
-tb_commit_load_flight   22 of 22, load 91.2 / 90.8 / 92.3 %; fails:        see below
-                        ``tt_flush`` 2/1/3 against 1/0/2, ch2 ``tt_late``
-                        1 against 0
+tb_commit_load          52 of 52 on the named cycle, load 93.0 / 91.5 %;   the same (93.2 / 92.2 %,
+                        fails: ch0 ``tt_flush`` 6, model 3                 27 commits with a TT
+                                                                           frame at a rate
+                                                                           change's boundary),
+                                                                           the same failure
+tb_commit_load_flight   22 of 22, load 91.2 / 90.8 / 92.3 % (commits       22 of 22, load 92.1 /
+                        8 cycles apart, DONE read 1 us after TRANSITION);  91.0 / 93.3 %, 13
+                        fails: ``tt_flush`` 2/1/3 against 1/0/2, ch2       commits with a TT
+                        ``tt_late`` 1 against 0                            frame at a rate
+                                                                           change's boundary;
+                                                                           fails: a RESERVE TT
+                                                                           frame 258.7 ns late
+                                                                           (1G), ch1
+                                                                           ``tt_empty`` +1,
+                                                                           ``tt_flush`` 1/2
+                                                                           against 0/1
 tb_commit_swap_pop      fails: at the first new dispatch staged 4 ns       passes
                         before the boundary (LEAD − 4) the pop misses,
                         the frame leaves a cycle late and the ring stays
@@ -934,6 +947,11 @@ The model changes above came from the same runs: each was a case the specificati
 settles and the model had wrong (checked against the buffer section), not a change to match
 the block.
 
-Run times (walltime, 8-core machine at a load of about 15): tb_commit_load 244 s (4.0 ms of
-simulated time), tb_commit_load_flight 476 s before the settle-pass wait (5 ms), the directed
-tests 20-60 s each, builds 3-5 min per configuration.
+After the changes the flight DONE waits for the settle pass (27 µs), which the case's first
+run after them did not allow for (its next commits were refused while locked); the case now
+issues a commit a cycle after the swap and reads DONE after the pass.
+
+Run times (walltime, 8-core machine at a load of about 15): tb_commit_load 244-338 s (4.0 ms of
+simulated time), tb_commit_load_flight 476-825 s (3.8-5 ms), the directed tests 20-60 s each,
+builds 3-5 min per configuration. On an unloaded machine expect about half of that; the two
+load tests add about 10 CPU-minutes to ``make test``.
