@@ -23,10 +23,6 @@ failures, not counted.
   141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before);
   ch1 ``tt_empty`` 80 against the model's 79; ``tt_flush`` 1 and 2 on ch1 and ch2 against 0
   and 1 (the narrowed-mask count above). The first two are not diagnosed.
-* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: port 1 ``tt_flush`` reads 3,
-  the model 0, one per undone commit (target moved, re-check refused, cycle length changed):
-  the stale copy the undo removes is counted, where the buffer section says "release without
-  count". Frames are right.
 
 Not built or not run
 --------------------

@@ -922,14 +922,15 @@ tb_commit_swap_pop      fails: at the first new dispatch staged 4 ns       passe
                         before the boundary (LEAD − 4) the pop misses,
                         the frame leaves a cycle late and the ring stays
                         a frame behind
-tb_commit_move_lead     fails: the copy the settle added on ch1 leaves     frames right; fails:
-                        at the real swap as a stale duplicate, the ring    ch1 ``tt_flush`` 3,
-                        stays a frame behind; ch1 tx 38 (model 32),        model 0
-                        ``tt_flush`` 3, ``q_drop`` 3
-tb_commit_recheck_lead  fails likewise after the next good commit; ch1     frames right; fails:
-                        tx 41 (model 35), ``tt_flush`` 3                   ``tt_flush`` 3, model 0
-tb_commit_cc_len        fails: the commit is not refused (DONE, code 0),   code 13; frames right;
-                        it switches, and the settle's copy leaves on ch1   fails: ``tt_flush`` 3
+tb_commit_move_lead     fails: the copy the settle added on ch1 leaves     frames right, ch1
+                        at the real swap as a stale duplicate, the ring    ``tt_flush`` 3 (model
+                        stays a frame behind; ch1 tx 38 (model 32),        0); passes after the
+                        ``tt_flush`` 3, ``q_drop`` 3                       next settle change
+tb_commit_recheck_lead  fails likewise after the next good commit; ch1     as tb_commit_move_lead
+                        tx 41 (model 35), ``tt_flush`` 3
+tb_commit_cc_len        fails: the commit is not refused (DONE, code 0),   code 13, frames right,
+                        it switches, and the settle's copy leaves on ch1   ``tt_flush`` 3; then
+                                                                           passes
 tb_commit_ref_limit     fails: the added copy leaves on ch1 over the       passes
                         limit, the ring then a frame behind
 tb_host_vl_range        fails: ``tx_vl_drop`` 0 (model 30); VL 5 and 6     passes
