@@ -10,19 +10,13 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load: port counter ``tt_flush`` of ch0 reads 6, the model 3. Cause, seen at three
-  switches that narrow a TT VL's mask (13 → 14, 9 → 10, 15 → 1 of the case): a frame not started
-  by the boundary is popped before it by the new bank's prefetched first dispatch on a channel
-  it keeps; the post-swap pass then takes it as started and counts its copies on the dropped
-  channels. The rule (buffer section) sends such a frame under the new bank and counts nothing;
-  the settle table marks it moved only when it appends a copy. Frames are right; the counter
-  is not. Every other check passes: 52 of 52 commits on their named cycle, load 93.2 % and
-  92.2 %.
 * tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
   a RESERVE TT frame on ch0 at 1 Gbit/s started 258.7 ns after its dispatch (2.825 ms, offset
   141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before);
   ch1 ``tt_empty`` 80 against the model's 79; ``tt_flush`` 1 and 2 on ch1 and ch2 against 0
-  and 1 (the narrowed-mask count above). The first two are not diagnosed.
+  and 1. The ``tt_flush`` counts were those of a frame whose mask a commit narrows, fixed since
+  (tb_commit_load passes); the late frame and the extra empty slot are not diagnosed, and the
+  test has not been run on the latest settle change.
 
 Not built or not run
 --------------------

@@ -903,10 +903,12 @@ them (seeds of the make fragments):
 test                    before                                             after
 ======================  =================================================  ======================
 tb_commit_load          52 of 52 on the named cycle, load 93.0 / 91.5 %;   the same (93.2 / 92.2 %,
-                        fails: ch0 ``tt_flush`` 6, model 3                 27 commits with a TT
-                                                                           frame at a rate
-                                                                           change's boundary),
-                                                                           the same failure
+                        fails: ch0 ``tt_flush`` 6, model 3 (a frame        27 commits with a TT
+                        whose mask the commit narrows, popped by the       frame at a rate
+                        new bank's first dispatch before the boundary)     change's boundary) and
+                                                                           the same failure;
+                                                                           passes after the
+                                                                           next settle change
 tb_commit_load_flight   22 of 22, load 91.2 / 90.8 / 92.3 % (commits       22 of 22, load 92.1 /
                         8 cycles apart, DONE read 1 us after TRANSITION);  91.0 / 93.3 %, 13
                         fails: ``tt_flush`` 2/1/3 against 1/0/2, ch2       commits with a TT

@@ -89,7 +89,7 @@ named) and `make synth`. Targets are the requirements' figures.
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.9 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, clk_core at +100 ppm | 11.7 ns | 40 ns | `make test`, tb_sync_sc |
-| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %; both fail on counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
+| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %, failing on a late TT frame and counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (final RTL; the time base's upper 56-bit add) | ≥ 0 at 2 ns | `make synth` |
 
 `.ci/run` (`make lint test elab`) on a clean clone with an empty HOME took 12 min 36 s on 8 cores
