@@ -11,12 +11,11 @@ Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported 
 failures, not counted.
 
 * tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
-  a RESERVE TT frame on ch0 at 1 Gbit/s started 258.7 ns after its dispatch (2.825 ms, offset
-  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before);
-  ch1 ``tt_empty`` 80 against the model's 79; ``tt_flush`` 1 and 2 on ch1 and ch2 against 0
-  and 1. The ``tt_flush`` counts were those of a frame whose mask a commit narrows, fixed since
-  (tb_commit_load passes); the late frame and the extra empty slot are not diagnosed, and the
-  test has not been run on the latest settle change.
+  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
+  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
+  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
+  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
+  gone.
 
 Not built or not run
 --------------------

@@ -919,7 +919,9 @@ tb_commit_load_flight   22 of 22, load 91.2 / 90.8 / 92.3 % (commits       22 of
                                                                            (1G), ch1
                                                                            ``tt_empty`` +1,
                                                                            ``tt_flush`` 1/2
-                                                                           against 0/1
+                                                                           against 0/1; on the
+                                                                           next settle change
+                                                                           the first two only
 tb_commit_swap_pop      fails: at the first new dispatch staged 4 ns       passes
                         before the boundary (LEAD − 4) the pop misses,
                         the frame leaves a cycle late and the ring stays
@@ -954,7 +956,7 @@ After the changes the flight DONE waits for the settle pass (27 µs), which the 
 run after them did not allow for (its next commits were refused while locked); the case now
 issues a commit a cycle after the swap and reads DONE after the pass.
 
-Run times (walltime, 8-core machine at a load of about 15): tb_commit_load 244-338 s (4.0 ms of
+Run times (walltime, 8-core machine at a load of 15-19): tb_commit_load 244-446 s (4.0 ms of
 simulated time), tb_commit_load_flight 476-825 s (3.8-5 ms), the directed tests 20-60 s each,
 builds 3-5 min per configuration. On an unloaded machine expect about half of that; the two
 load tests add about 10 CPU-minutes to ``make test``.
