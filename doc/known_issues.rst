@@ -10,12 +10,12 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, loads 92.1 / 91.0 / 93.3 %,
-  but two errors: a TT frame of VL 4 on ch0 starts 258.7 ns after its dispatch time (cycle 141,
-  offset 4.7 µs, while a commit image is being read and no commit is armed or settling), and
-  port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls while
-  the buffer's settle is idle; the second may be an old-bank pop meeting a frame marked moved
-  at its first new-bank staging. Run once, after the last settle change.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
+  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
+  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
+  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
+  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
+  gone.
 * tb_pcf_rc_jitter (seed 52): port 0 ``tx_octets`` reads 64 above the model at the end. In the
   SM role the block keeps sending PCFs during the counter readback; it counts a frame when the
   MAC reports it done, while the testbench counts it when it has left the GMII pins, and a PCF
@@ -39,9 +39,10 @@ Not built or not run
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
 * ``make test`` took about 55 CPU-minutes with 52 tests (``.ci/run`` 12 min 36 s on 8 cores);
-  the nine receive and statistics tests add about 9 CPU-minutes and the 21 synchronization tests
-  of ``dv/tb/sync_net.mk`` about 33 CPU-minutes: on a 2-core machine well over the ten minutes
-  aimed at there (measured figure in the README).
+  the nine receive and statistics tests add about 9 CPU-minutes, the 21 synchronization tests
+  of ``dv/tb/sync_net.mk`` about 33 and the ten commit and host-interface tests of
+  ``dv/tb/commit_load.mk`` and ``dv/tb/commit_cases.mk`` about 15-25: on a 2-core machine well
+  over the ten minutes aimed at there (measured figure in the README).
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
@@ -71,8 +72,7 @@ Not covered by a project test
 * Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
   ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
   holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14 at the target; a new cycle origin re-checks): no
-  top-level test.
+* A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
 * The release of the retired bank after the settle pass: covered only through DONE being read
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
@@ -198,9 +198,6 @@ Weaknesses
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
-* ``km_buf_txq`` synthesized alone in the flight configuration (before placement): the RC/BE
-  queue-link RAM's write data drives its 32 macros unbuffered and misses 2 ns by 894 ps; the
-  layout's buffering is expected to fix it, not checked.
 * Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.
