@@ -122,6 +122,7 @@ typedef struct kmm_txexp {
   uint64_t t_min, t_max;
   uint64_t t_head;                  /* BE: since when it heads its queue (HOL timeout) */
   int on_wire;                      /* BE: its start of frame is out, so the timer stopped */
+  int mode;                         /* TT: the dispatch entry's mode (KMM_TTM_*) */
   uint64_t id;                      /* host frame sequence number */
   kmm_frame_t f;                    /* as on the wire: destination through FCS */
 } kmm_txexp_t;
@@ -153,6 +154,11 @@ typedef struct {
   int qmask[KMM_TT_RING];           /* channels the frame was queued on at admission */
   kmm_frame_t f[KMM_TT_RING];
 } kmm_ring_t;
+
+typedef struct {                    /* the last frame on a channel's transmit pins */
+  int valid, cls, aborted;
+  double sof, free;                 /* start of frame; end of its IFG */
+} kmm_line_t;
 
 typedef struct {                    /* receive state per VL and channel, tagged with the VL ID [R2] */
   int fresh;
@@ -217,6 +223,9 @@ typedef struct {
    * counted q_drop [T9]; a head not started within HOL_TIMEOUT drops, counted hol_drop [T8] */
   int be_queue_rules;
   uint64_t be_hol_slack;            /* ns after the deadline before the model calls it dropped */
+  /* transmit line: media reservation and TT lateness (kmm_line.c) */
+  kmm_line_t line[KMM_MAX_CH];
+  uint64_t late_slack[KMM_MAX_CH][2];  /* tt_late, shuffle_late the block may also count */
 } kmm_es_t;
 
 /* frame helpers */
@@ -252,6 +261,30 @@ void kmm_es_free(kmm_es_t *es);
 void kmm_es_commit(kmm_es_t *es, const kmm_cfg_t *next, int64_t cc);
 void kmm_es_commit_apply(kmm_es_t *es, uint64_t now);
 const kmm_cfg_t *kmm_es_cfg_for_cc(const kmm_es_t *es, int64_t cc);
+
+/* transmit line: a TT frame's expected start at the pins and its lateness [T1, T2] */
+typedef struct {
+  double lo, hi;                    /* start of frame allowed in [lo, hi] */
+  int behind;                       /* what is still on the line at dispatch: -1 nothing, else a
+                                       KMM_CLS_* */
+} kmm_tt_launch_t;
+
+typedef struct {                    /* a staged RESERVE or PREEMPT dispatch a lower frame ran across */
+  uint64_t dispatch;
+  int vl, mode;
+  double over;                      /* ns of the lower frame past dispatch */
+} kmm_resv_hit_t;
+
+double kmm_line_ns(int rate, int len);  /* preamble + frame + IFG at the pins */
+/* a lower frame (RC, BE; aborted or not) on the line from sof: the first staged RESERVE
+ * dispatch, or PREEMPT unless it was cut, that it still covers bound ns after dispatch */
+int kmm_resv_crossed(const kmm_es_t *es, int ch, int rate, double sof, int len, int aborted,
+                     double bound, kmm_resv_hit_t *hit);
+/* a TT frame of expectation e: its start window from the line in front, and its lateness
+ * counted (certain in pc, possible in late_slack); then the line takes it */
+void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double bound,
+                   kmm_tt_launch_t *x);
+void kmm_line_frame(kmm_es_t *es, int ch, int rate, int cls, double sof, int len, int aborted);
 
 /* PCF layout and synchronization arithmetic */
 typedef struct {

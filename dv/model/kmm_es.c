@@ -168,6 +168,8 @@ void kmm_es_reset(kmm_es_t *es) {
   memset(es->rx_verdicts, 0, sizeof(es->rx_verdicts));
   memset(es->rx_octets_slack, 0, sizeof(es->rx_octets_slack));
   memset(es->tx_verdicts, 0, sizeof(es->tx_verdicts));
+  memset(es->line, 0, sizeof(es->line));
+  memset(es->late_slack, 0, sizeof(es->late_slack));
   es->pend = es->old_valid = 0;
 }
 
@@ -389,6 +391,7 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now) {
           kmm_txexp_t *e = new_txexp(KMM_CLS_TT, vl, ch, r->f[0].b[r->f[0].len - 5], r->id[0],
                                      &r->f[0]);
           e->t_min = e->t_max = d;
+          e->mode = tc->disp[ch][i].mode;
           kmm_txq_push(&es->tt_exp[ch], e);
           ring_remove(r, 0);
         } else {

@@ -163,6 +163,7 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.sync_after = 100;
   tb.sc.cand_perm = -1;
   tb.sc.expect_ic = -1;
+  tb.cm.bad_next_ch = -1;
   // TT start-of-frame limits: the specification's 16 ns (XGMII) and 24 ns (GMII); MII has no
   // stated target, one MII cycle plus one core cycle is used
   tb.tol_tt[KMM_RATE_10G] = 16.0;
@@ -536,6 +537,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_order_final();
   tb_phy_final();
   tb_sc_final();
+  tb_line_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

@@ -54,7 +54,7 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE };  /* WIN: too many windows */
+       TB_COMMIT_NOCYCLE, TB_COMMIT_CODE };  /* WIN: too many windows; CODE: refused, err_code */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -67,6 +67,8 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   double arm_check_at;              /* recheck: ARMED read before the jump */
   int arm_checked;
   int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
+  int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
+  int bad_next;                     /* the image's next-RESERVE word of err_ch/err_entry is off */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -85,6 +87,7 @@ typedef struct {
   int perm_log_check, npcf;
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];
+  int bad_next_ch, bad_next_entry;  /* entry whose next-RESERVE word the image corrupts, -1 none */
 } tb_commit_state_t;
 
 typedef struct {
@@ -267,6 +270,14 @@ void tb_phy_tx_byte(int ch, int rate, int i);
 int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
 uint64_t tb_phy_ctr_slack(int ch, int k);
+void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, int aborted);
+void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof);
+int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
+uint64_t tb_line_ctr_slack(int ch, int k);
+void tb_line_final(void);
+int tb_disp_words(const kmm_cfg_t *b, int ch, int i, uint32_t w[4]);  /* returns the count */
+uint32_t tb_disp_write(const kmm_cfg_t *b, int ch, uint32_t crc,
+                       uint32_t (*crc_word)(uint32_t, uint32_t));
 int tb_phy_rx_cut(int ch, int rate, double sfd, int len);
 int tb_phy_rx_stale(int ch, int rate, double sfd);
 void tb_partner_send(int ch, double *t, int *rate, int len);

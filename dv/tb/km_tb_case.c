@@ -203,6 +203,16 @@ int tb_load_case(const char *path) {
       if (sscanf(line, "%*s %*s %*s %*s %*s %llu", &check_rel) == 1) m->check_rel = check_rel;
       // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
       if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
+      // 'code<n>:<ch>[:<entry>]': refused with that code; 'nextbad<ch>:<entry>': that entry's
+      // next-RESERVE word is off in the image, refused with the next-field code
+      m->err_entry = m->kind == TB_COMMIT_WIN ? m->err_entry : -1;
+      if (sscanf(d, "code%d:%d:%d", &m->err_code, &m->err_ch, &m->err_entry) >= 2)
+        m->kind = TB_COMMIT_CODE;
+      if (sscanf(d, "nextbad%d:%d", &m->err_ch, &m->err_entry) == 2) {
+        m->kind = TB_COMMIT_CODE;
+        m->err_code = 13;
+        m->bad_next = 1;
+      }
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;

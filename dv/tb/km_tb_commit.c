@@ -60,14 +60,7 @@ static uint32_t load_shadow(const kmm_cfg_t *b) {
   uint32_t crc = (uint32_t)crc32(0L, Z_NULL, 0);
   for (int ch = 0; ch < b->num_ch; ch++) {
     crc = crc_word(crc, (uint32_t)b->disp_n[ch]);
-    for (int i = 0; i < b->disp_n[ch]; i++) {
-      const kmm_disp_t *e = &b->disp[ch][i];
-      uint32_t w1 = (((uint32_t)e->mode << KM_DISP_MODE_SHIFT) & KM_DISP_MODE_MASK) |
-                    ((uint32_t)e->vl & KM_DISP_VL_MASK);
-      tb_wb_write(KM_DISP_ENTRY(ch, i, 0), e->offset);
-      tb_wb_write(KM_DISP_ENTRY(ch, i, 1), w1);
-      crc = crc_word(crc_word(crc, e->offset), w1);
-    }
+    crc = tb_disp_write(b, ch, crc, crc_word);
     tb_wb_write(KM_DISP_COUNT(ch), (uint32_t)b->disp_n[ch]);
     crc = crc_word(crc, (uint32_t)b->acc_n[ch]);
     for (int i = 0; i < b->acc_n[ch]; i++) {
@@ -94,7 +87,10 @@ static void issue(int idx) {
   tb_commit_state_t *cm = &tb.cm;
   tb_commit_t *m = &cm->commit[idx];
   const kmm_cfg_t *b = m->bank ? cm->bank[m->bank] : &tb.cfg;
+  cm->bad_next_ch = m->bad_next ? m->err_ch : -1;
+  cm->bad_next_entry = m->err_entry;
   uint32_t crc = load_shadow(b);
+  cm->bad_next_ch = -1;
   m->target = kmm_cc_index(&tb.es, tb.t0) + m->cycle_rel;
   if (tb.sc.on)  // a client's cycles start at its integration: counted from the current cycle
     m->target = kmm_cc_index(&tb.es, (uint64_t)tb.now_dut) + m->cycle_rel;
@@ -122,6 +118,7 @@ static void issue(int idx) {
          : m->kind == TB_COMMIT_WIN     ? "too many windows"
          : m->kind == TB_COMMIT_RECHECK ? "late on a cycle jump"
          : m->kind == TB_COMMIT_NOCYCLE ? "no cycle origin"
+         : m->kind == TB_COMMIT_CODE    ? "refused by a table check"
                                         : "bad CRC",
          tb.now_dut, crc);
 }
@@ -194,6 +191,20 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
       tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u ch %d entry %d), expected "
                "FAILED code %u ch %d entry %d, unlocked, bank %d still active",
                t->a, (long long)m->target, data, code, ch, entry, KM_COMMIT_ACC_WINDOWS, m->err_ch,
+               m->err_entry, m->exp_active);
+  } else if (m->kind == TB_COMMIT_CODE) {
+    int ch = (int)((data & KM_COMMIT_STATUS_CH_MASK) >> KM_COMMIT_STATUS_CH_SHIFT);
+    int entry = (int)((data & KM_COMMIT_STATUS_ENTRY_MASK) >> KM_COMMIT_STATUS_ENTRY_SHIFT);
+    // a wrong next-RESERVE word shows at its own entry or at the next one, which it must match
+    int entry_ok = m->err_entry < 0 || entry == (m->err_entry & 0xFF) ||
+                   (m->bad_next && entry == ((m->err_entry + 1) & 0xFF));
+    printf("tb: commit %d: COMMIT_STATUS 0x%08x (code %u ch %d entry %d)\n", t->a, data, code, ch,
+           entry);
+    if (!(data & KM_COMMIT_STATUS_FAILED) || (int)code != m->err_code || ch != m->err_ch ||
+        !entry_ok || busy || active != m->exp_active)
+      tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u ch %d entry %d), expected "
+               "FAILED code %d ch %d entry %d, unlocked, bank %d still active",
+               t->a, (long long)m->target, data, code, ch, entry, m->err_code, m->err_ch,
                m->err_entry, m->exp_active);
   } else {
     uint32_t want = m->kind == TB_COMMIT_LATE      ? KM_COMMIT_LATE

@@ -88,13 +88,7 @@ void tb_program(void) {
   }
   uint32_t rate = 0;
   for (int ch = 0; ch < c->num_ch; ch++) {
-    for (int i = 0; i < c->disp_n[ch]; i++) {
-      const kmm_disp_t *e = &c->disp[ch][i];
-      tb_wb_write(KM_DISP_ENTRY(ch, i, 0), e->offset);
-      tb_wb_write(KM_DISP_ENTRY(ch, i, 1), (((uint32_t)e->mode << KM_DISP_MODE_SHIFT) &
-                                            KM_DISP_MODE_MASK) |
-                                               ((uint32_t)e->vl & KM_DISP_VL_MASK));
-    }
+    tb_disp_write(c, ch, 0, NULL);
     tb_wb_write(KM_DISP_COUNT(ch), (uint32_t)c->disp_n[ch]);
     for (int i = 0; i < c->acc_n[ch]; i++) {
       const kmm_acc_t *e = &c->acc[ch][i];
@@ -180,6 +174,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     }
     uint64_t want = tb.es.pc[ch][k];
     uint64_t dead = tb_phy_ctr_slack(ch, k);  // frames a dead PHY clock took, counted somewhere
+    dead += tb_line_ctr_slack(ch, k);  // lateness the model leaves to the block's judgement
     if (k == KMM_PC_TT_EMPTY) {
       // the block may dispatch empty slots between its enable and the first traffic cycle
       uint64_t cycles = (uint64_t)((tb.t0 - tb.enable_dut) / (double)kmm_cc_dur(&tb.es)) + 2;
@@ -199,7 +194,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     }
     if (dead) {
       if (data < want || data > want + dead)
-        tb_error("port %d counter %s = %u, model %llu (+%llu frames of the dead clock)", ch,
+        tb_error("port %d counter %s = %u, model %llu (+%llu allowed: dead clock, lateness)", ch,
                  kmm_pc_name[k], data, (unsigned long long)want, (unsigned long long)dead);
       return;
     }

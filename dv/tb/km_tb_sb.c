@@ -60,6 +60,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     for (int i = 0; i < c->disp_n[ch]; i++) preempt |= c->disp[ch][i].mode == KMM_TTM_PREEMPT;
     tb.tx_aborted[ch]++;
     es->pc[ch][KMM_PC_ABORT]++;
+    tb_line_lower(ch, rate, KMM_CLS_BE, f, sof, 1);  // only lower frames are cut
     if (!preempt) describe("aborted frame (/E/ or TX_ER) without preemption", ch, f, sof);
     return;
   }
@@ -70,6 +71,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   uint64_t dest = kmm_dest(f);
   if (kmm_pcf_is_pcf_dest(f, c->ct_marker, c->pcf_vl_id) && kmm_ethertype(f) == KMM_ETH_PCF) {
     tb.tx_seen[ch][KMM_CLS_PCF]++;
+    tb_line_pcf(ch, rate, f, sof);
     if (c->role == KMM_ROLE_FREE) describe("PCF sent in the free-running role", ch, f, sof);
     kmm_es_tx_done(es, ch, KMM_CLS_PCF, -1, f->len);
     return;
@@ -94,12 +96,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
       double d = sof - (double)e->t_min;
       if (tb.nmeas < TB_MAX_MEAS) tb.meas[tb.nmeas++] = d;
       tb_order_held(ch, KMM_CLS_TT, (double)e->t_min, sof, rate);
-      if (!tb_txchk_tt_shuffle_ok(ch, idx, e->t_min, d, rate) && fabs(d) > tb.tol_tt[rate]) {
-        char what[96];
-        snprintf(what, sizeof(what), "TT start of frame %.1f ns from its dispatch time %llu", d,
-                 (unsigned long long)e->t_min);
-        describe(what, ch, f, sof);
-      }
+      tb_line_tt(ch, rate, idx, e, sof, f);
     } else {
       e = take(&es->rc_exp[ch][idx], f, ch, "RC frame missing");
       if (!e) {
@@ -115,6 +112,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
         describe("RC frame later than its jitter bound", ch, f, sof);
       }
       tb_txchk_rc(ch, idx, e, sof, f);
+      tb_line_lower(ch, rate, KMM_CLS_RC, f, sof, 0);
     }
     tb.tx_seen[ch][v->cls]++;
     kmm_es_tx_done(es, ch, v->cls, idx, f->len);
@@ -123,6 +121,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   }
   tb_txchk_be(ch, sof, f);
   tb_order_be(ch, sof);
+  tb_line_lower(ch, rate, KMM_CLS_BE, f, sof, 0);
   kmm_txexp_t *e = take(&es->be_exp[ch], f, ch, "BE frame missing");
   if (!e) {
     describe("unexpected BE frame", ch, f, sof);

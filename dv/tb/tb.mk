@@ -5,8 +5,8 @@ TB_SV := dv/tb/km_tb_dpi_pkg.sv dv/tb/km_tb_clk.sv dv/tb/km_tb_xgmii.sv dv/tb/km
   dv/tb/km_tb_tbus_mon.sv dv/tb/km_tb_top.sv
 TB_C := dv/tb/km_tb.c dv/tb/km_tb_case.c dv/tb/km_tb_prog.c dv/tb/km_tb_sb.c dv/tb/km_tb_pcap.c \
   dv/tb/km_tb_txchk.c dv/tb/km_tb_commit.c dv/tb/km_tb_pcfchk.c dv/tb/km_tb_order.c \
-  dv/tb/km_tb_phy.c dv/tb/km_tb_sync.c dv/tb/km_tb_stats.c \
-  dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c
+  dv/tb/km_tb_phy.c dv/tb/km_tb_sync.c dv/tb/km_tb_stats.c dv/tb/km_tb_line.c dv/tb/km_tb_image.c \
+  dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c dv/model/kmm_line.c
 # the time base's broadcast in km_top, probed for the block's local time
 TB_TIME_PATH ?= u_dut.time_all_time
 TB_FLAGS := -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/include -LDFLAGS -lz \

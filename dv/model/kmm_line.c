@@ -1,0 +1,65 @@
+/* Kintamani-MAC reference model, transmit line: media reservation against every staged RESERVE
+ * and PREEMPT dispatch, and each TT frame's start and lateness from what is on the line. */
+#include "kmm.h"
+
+#define KMM_LANE_BYTES 8  /* held frames start on lane 0 of an 8-byte word */
+#define KMM_DIC_BYTES 4   /* the deficit idle count may shorten an IFG by up to 3 bytes */
+#define KMM_PROJ_NS 48.0  /* buffer read and projection age in the scheduler's projection */
+
+static double byte_ns(int rate) { return (double)kmm_byte_time_ps(rate) / 1000.0; }
+
+double kmm_line_ns(int rate, int len) { return (KMM_PREAMBLE + len + KMM_IFG) * byte_ns(rate); }
+
+int kmm_resv_crossed(const kmm_es_t *es, int ch, int rate, double sof, int len, int aborted,
+                     double bound, kmm_resv_hit_t *hit) {
+  double end = sof + kmm_line_ns(rate, len);
+  for (const kmm_txexp_t *e = es->tt_exp[ch].head; e; e = e->next) {
+    double d = (double)e->t_min;
+    if (e->mode == KMM_TTM_SHUFFLE || (e->mode == KMM_TTM_PREEMPT && aborted)) continue;
+    // started before the dispatch was due and still on the line past the launch bound; a
+    // frame started later behind a pending one is the order check's
+    if (sof < d + bound && end > d + bound) {
+      hit->dispatch = e->t_min;
+      hit->vl = e->vl;
+      hit->mode = e->mode;
+      hit->over = end - d;
+      return 1;
+    }
+  }
+  return 0;
+}
+
+void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double bound,
+                   kmm_tt_launch_t *x) {
+  const kmm_line_t *l = &es->line[ch];
+  double d = (double)e->t_min, b = byte_ns(rate);
+  double pad = KMM_LANE_BYTES * b;
+  x->behind = -1;
+  x->lo = d - bound;
+  x->hi = d + bound;
+  if (!l->valid || l->free <= d) return;
+  x->behind = l->cls;
+  double earliest = l->free - KMM_DIC_BYTES * b;
+  if (l->cls == KMM_CLS_TT) {  // late by the schedule, or behind a TT frame a lower one delayed
+    x->lo = earliest - bound;
+    x->hi = l->free + pad + bound;
+  } else if ((l->cls == KMM_CLS_RC || l->cls == KMM_CLS_BE) && e->mode == KMM_TTM_SHUFFLE) {
+    x->lo = (earliest > d ? earliest : d) - bound;
+    x->hi = d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound;
+  }  // RESERVE or PREEMPT behind a lower frame, or behind a PCF: the guard kept the line free
+  // late whatever is in front; the block judges its own start, which its projection may put
+  // up to the lane pad, two words and the projection margin after the line end
+  int k = e->mode == KMM_TTM_SHUFFLE ? KMM_PC_SHUFFLE_LATE : KMM_PC_TT_LATE;
+  if (earliest > d + bound) es->pc[ch][k]++;
+  else if (l->free + 3.0 * pad + KMM_PROJ_NS > d + bound)
+    es->late_slack[ch][k == KMM_PC_TT_LATE ? 0 : 1]++;
+}
+
+void kmm_line_frame(kmm_es_t *es, int ch, int rate, int cls, double sof, int len, int aborted) {
+  kmm_line_t *l = &es->line[ch];
+  l->valid = 1;
+  l->cls = cls;
+  l->aborted = aborted;
+  l->sof = sof;
+  l->free = sof + kmm_line_ns(rate, len);
+}
