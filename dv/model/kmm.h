@@ -156,7 +156,7 @@ typedef struct {
 } kmm_ring_t;
 
 typedef struct {                    /* the last frame on a channel's transmit pins */
-  int valid, cls, aborted;
+  int valid, cls, aborted, len;
   double sof, free;                 /* start of frame; end of its IFG */
 } kmm_line_t;
 

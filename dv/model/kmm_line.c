@@ -60,6 +60,7 @@ void kmm_line_frame(kmm_es_t *es, int ch, int rate, int cls, double sof, int len
   l->valid = 1;
   l->cls = cls;
   l->aborted = aborted;
+  l->len = len;
   l->sof = sof;
   l->free = sof + kmm_line_ns(rate, len);
 }

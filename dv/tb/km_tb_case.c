@@ -374,6 +374,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
       else if (tb_pcfchk_opt(a, v)) {
       } else if (tb_order_opt(a, v)) {
+      } else if (tb_line_opt(a, v)) {
       } else if (tb_phy_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;
       else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;

@@ -1,12 +1,74 @@
 /* Transmit line checks beside the scoreboard: media reservation (no lower frame across a staged
- * RESERVE or PREEMPT dispatch) and each TT frame's start against the model's launch window. */
+ * RESERVE or PREEMPT dispatch), each TT frame's start against the model's launch window, the IFG
+ * of back-to-back held frames, line load and the count of TT frames measured. */
 #include <math.h>
+#include <string.h>
 
 #include "km_tb.h"
 
 static const char *const cls_name[KMM_NUM_CLS] = {"TT", "RC", "BE", "PCF"};
 static const char *const mode_name[3] = {"RESERVE", "SHUFFLE", "PREEMPT"};
 static uint64_t crossed[KMM_MAX_CH];
+static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
+static uint64_t load_min;     /* opt load_min: percent of the line busy from first to last TT */
+
+static struct {
+  double first_tt, last_tt, busy, busy_at_last_tt;
+} util[KMM_MAX_CH];
+
+static void account(int ch, int rate, int cls, double sof, int len) {
+  if (cls == KMM_CLS_TT && util[ch].first_tt == 0.0) util[ch].first_tt = sof;
+  if (util[ch].first_tt == 0.0) return;
+  if (cls == KMM_CLS_TT) {  // line time of the frames that started before this one
+    util[ch].last_tt = sof;
+    util[ch].busy_at_last_tt = util[ch].busy;
+  }
+  util[ch].busy += kmm_line_ns(rate, len);
+}
+
+/* opt ifg_check <gaps>: back-to-back TT frames at 10 Gbit/s average an IFG of 12 bytes; the
+ * deficit idle count owes at most 3 bytes at any gap and carries no surplus (IEEE 802.3
+ * 46.3.1.4), so a run of n gaps totals at least 12 n - 3 bytes */
+#define TB_DIC_MAX 3
+static struct {
+  uint64_t need, gaps, bytes, runs;
+  int in_run, min_ifg, max_ifg, deficit, worst_deficit;
+} ifg;
+
+int tb_line_opt(const char *name, uint64_t v) {
+  if (!strcmp(name, "measure_min")) measure_min = v;
+  else if (!strcmp(name, "load_min")) load_min = v;
+  else if (!strcmp(name, "ifg_check")) {
+    ifg.need = v;
+    ifg.min_ifg = 1 << 30;
+  } else return 0;
+  return 1;
+}
+
+/* the gap in bytes before a TT frame that follows a TT frame on ch0 at 10 Gbit/s; a longer idle
+ * than the largest DIC gap ends the run */
+static void ifg_sample(int ch, int rate, const kmm_line_t *l, double sof) {
+  if (!ifg.need || ch != 0 || rate != KMM_RATE_10G) return;
+  double b = (double)kmm_byte_time_ps(rate) / 1000.0;
+  int gap = l->valid ? (int)lround((sof - l->sof) / b) - KMM_PREAMBLE - l->len : 1 << 30;
+  if (!l->valid || l->cls != KMM_CLS_TT || gap > KMM_IFG + TB_DIC_MAX) {
+    ifg.in_run = 0;
+    ifg.deficit = 0;
+    return;
+  }
+  ifg.runs += !ifg.in_run;
+  ifg.in_run = 1;
+  ifg.gaps++;
+  ifg.bytes += (uint64_t)gap;
+  if (gap < ifg.min_ifg) ifg.min_ifg = gap;
+  if (gap > ifg.max_ifg) ifg.max_ifg = gap;
+  ifg.deficit += KMM_IFG - gap;
+  if (ifg.deficit < 0) ifg.deficit = 0;
+  if (ifg.deficit > ifg.worst_deficit) ifg.worst_deficit = ifg.deficit;
+  if (ifg.deficit > TB_DIC_MAX)
+    tb_error("IFG: ch%d TT frame at %.1f ns after a %d-byte gap owes %d idle bytes, the deficit "
+             "idle count allows %d", ch, sof, gap, ifg.deficit, TB_DIC_MAX);
+}
 
 /* an RC or BE frame (aborted or whole) ended at the pins */
 void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, int aborted) {
@@ -20,10 +82,12 @@ void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, 
              aborted ? " (cut)" : "", sof, hit.over, mode_name[hit.mode], hit.vl,
              (unsigned long long)hit.dispatch);
   }
+  account(ch, rate, cls, sof, f->len);
   kmm_line_frame(es, ch, rate, cls, sof, f->len, aborted);
 }
 
 void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof) {
+  account(ch, rate, KMM_CLS_PCF, sof, f->len);
   kmm_line_frame(&tb.es, ch, rate, KMM_CLS_PCF, sof, f->len, 0);
 }
 
@@ -34,6 +98,8 @@ int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const
   kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], &x);
   double d = sof - (double)e->t_min;
   if (e->mode == KMM_TTM_SHUFFLE) tb_txchk_tt_shuffle_ok(ch, vl, e->t_min, d, rate);  // statistics
+  ifg_sample(ch, rate, &es->line[ch], sof);
+  account(ch, rate, KMM_CLS_TT, sof, f->len);
   kmm_line_frame(es, ch, rate, KMM_CLS_TT, sof, f->len, 0);
   if (sof >= x.lo && sof <= x.hi) return 1;
   tb_error("TT %s frame of VL %d on ch%d started %.1f ns from its dispatch time %llu, allowed "
@@ -51,6 +117,37 @@ uint64_t tb_line_ctr_slack(int ch, int k) {
 }
 
 void tb_line_final(void) {
+  if (measure_min) {
+    printf("MEASURED run_%s tt_frames_measured = %d (target at least %llu)\n", tb.test, tb.nmeas,
+           (unsigned long long)measure_min);
+    if ((uint64_t)tb.nmeas < measure_min)
+      tb_error("launch measured over %d TT frames, fewer than %llu", tb.nmeas,
+               (unsigned long long)measure_min);
+  }
+  for (int ch = 0; load_min && ch < tb.cfg.num_ch; ch++) {
+    double span = util[ch].last_tt - util[ch].first_tt;
+    double load = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
+    printf("MEASURED run_%s line_load_ch%d = %.1f %% (target at least %llu %%) from the first to "
+           "the last TT frame, %.0f us\n", tb.test, ch, load, (unsigned long long)load_min,
+           span / 1000.0);
+    if (load < (double)load_min)
+      tb_error("ch%d line busy %.1f %% of the run, below %llu %%", ch, load,
+               (unsigned long long)load_min);
+  }
+  if (ifg.need) {
+    double mean = ifg.gaps ? (double)ifg.bytes / (double)ifg.gaps : 0.0;
+    printf("MEASURED run_%s tt_ifg_mean = %.3f bytes (target at least 12, run deficit at most %d) "
+           "over %llu back-to-back gaps in %llu runs, min %d max %d, worst deficit %d\n", tb.test,
+           mean, TB_DIC_MAX, (unsigned long long)ifg.gaps, (unsigned long long)ifg.runs,
+           ifg.gaps ? ifg.min_ifg : 0, ifg.max_ifg, ifg.worst_deficit);
+    if (ifg.bytes + TB_DIC_MAX * ifg.runs < KMM_IFG * ifg.gaps)
+      tb_error("IFG: %llu bytes over %llu gaps in %llu runs, below 12 a gap less 3 a run",
+               (unsigned long long)ifg.bytes, (unsigned long long)ifg.gaps,
+               (unsigned long long)ifg.runs);
+    if (ifg.gaps < ifg.need)
+      tb_error("IFG: %llu back-to-back TT gaps, fewer than %llu", (unsigned long long)ifg.gaps,
+               (unsigned long long)ifg.need);
+  }
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     if (crossed[ch] || tb.es.pc[ch][KMM_PC_TT_LATE] || tb.es.pc[ch][KMM_PC_SHUFFLE_LATE] ||
         tb.es.late_slack[ch][0] || tb.es.late_slack[ch][1])

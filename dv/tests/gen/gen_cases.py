@@ -222,24 +222,30 @@ def gen_rx_vl():
 
 
 # rate: cycle, TT VLs (all on both channels), TT spacing, TT length, RC (VLs, BAG, length),
-# BE (length range, mean gap), cycles. TT dispatches sit in one cluster of the cycle and leave
-# room after it for the longest RC and BE frames, so the reservation guard never starves them.
+# BE (length range, mean gap) twice, cycles. TT dispatches sit in one cluster of the cycle and
+# leave room after it for maximum-length RC and BE frames, which the reservation guard holds
+# back before the cluster; offered load (TT, RC at BAG, BE) is above the line rate, so the line
+# stays busy but for the guard's idle time.
 TX_TT = {
-    "10g": ("10G", 20000, 16, 800, 100, (4, 4000, 600), ((200, 1514), 2000), 315),
-    "1g": ("1G", 20000, 16, 850, 59, (2, 40000, 200), ((64, 400), 10000), 313),
-    "100m": ("100M", 400000, 4, 15000, 80, (2, 200000, 100), ((64, 200), 80000), 8),
+    "10g": ("10G", 20000, 32, 150, 59, (4, 40000, 1513), [((1514, 1514), 1800), ((64, 1514), 10000)],
+            160),
+    "1g": ("1G", 40000, 32, 720, 59, (2, 200000, 1513), [((1514, 1514), 60000), ((64, 1514), 60000)],
+           160),
+    "100m": ("100M", 400000, 4, 15000, 80, (2, 200000, 100), [((64, 200), 80000)], 8),
 }
 
 
 def gen_tx_tt(key):
     """TT at dispatch times in the free-running role, reservation mode, under RC and BE load."""
-    rate, cc, n_tt, spacing, tt_len, (n_rc, bag, rc_len), ((be_lo, be_hi), be_gap), cycles = TX_TT[key]
+    rate, cc, n_tt, spacing, tt_len, (n_rc, bag, rc_len), be_loads, cycles = TX_TT[key]
     c = Case(f"tx_tt_{key}", f"TT dispatch at {rate} under RC and BE load, reservation mode")
     common_regs(c, [rate, rate], ic_dur=cc)
     c.peer("es", 3, PEER)
-    for i, cells in enumerate([64, 48, 48, 32, 32, 32]):  # TX-heavy: nothing is received
+    # TX-heavy: nothing is received; RC and BE pools hold a few maximum frames
+    pools = [64, 48, 48, 32, 32, 32] if key == "100m" else [40, 72, 96, 16, 16, 16]
+    for i, cells in enumerate(pools):
         c.reg(f"pool_limit{i}", cells)
-    first = cc // 4
+    first = cc // 10 if key != "100m" else cc // 4
     for v in range(n_tt):
         c.vl(1 + v, 0x0100 + 1 + v, "tt", mask=3)
     for ch in range(2):
@@ -251,12 +257,20 @@ def gen_tx_tt(key):
     c.opt("rc_jitter", 500000)
     end = cycles * cc
     c.opt("max_cycles", (end + 4000000) // 2)
-    # TT: one frame per VL per cycle, well before its staging time; RC at its BAG; BE random
-    for v in range(n_tt):
-        c.load("tt", 1 + v, tt_len, cc, 100 + 100 * v, end)
+    if key != "100m":
+        c.reg("hol_timeout", 0)  # a backlog of maximum frames waits out the guards
+        c.opt("measure_min", 10000)
+        c.opt("load_min", 90)
+        c.opt("drain", 400000)
+    # TT: one frame per VL per cycle, before its staging time; RC at its BAG; BE random
+    for v in range(n_tt):  # 1 us before staging (lead 2 us), so a ring holds one frame
+        offset = 100 + 100 * v if key == "100m" else (first + v * spacing - 3000) % cc
+        c.load("tt", 1 + v, tt_len, cc, offset, end)
     for r in range(n_rc):
-        c.load("rc", 20 + r, rc_len, bag, 37 * r, end)
-    c.lines.append(f"load be 3 {PEER.replace(':', '')} {be_lo} {be_hi} {be_gap} {end}")
+        spread = 0 if key == "100m" else bag // n_rc * r  # maximum RC frames apart
+        c.load("rc", 20 + r, rc_len, bag, 37 * r + spread, end)
+    for (be_lo, be_hi), be_gap in be_loads:
+        c.lines.append(f"load be 3 {PEER.replace(':', '')} {be_lo} {be_hi} {be_gap} {end}")
     c.write()
 
 
