@@ -157,6 +157,7 @@ typedef struct {
 
 typedef struct {                    /* the last frame on a channel's transmit pins */
   int valid, cls, aborted, len;
+  int pushed;                       /* TT: late behind a lower frame, or behind such a TT frame */
   double sof, free;                 /* start of frame; end of its IFG */
 } kmm_line_t;
 
@@ -267,6 +268,7 @@ typedef struct {
   double lo, hi;                    /* start of frame allowed in [lo, hi] */
   int behind;                       /* what is still on the line at dispatch: -1 nothing, else a
                                        KMM_CLS_* */
+  int chain;                        /* a lower frame delayed what is in front */
 } kmm_tt_launch_t;
 
 typedef struct {                    /* a staged RESERVE or PREEMPT dispatch a lower frame ran across */

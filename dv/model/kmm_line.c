@@ -35,18 +35,23 @@ void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double 
   double d = (double)e->t_min, b = byte_ns(rate);
   double pad = KMM_LANE_BYTES * b;
   x->behind = -1;
+  x->chain = 0;
   x->lo = d - bound;
   x->hi = d + bound;
   if (!l->valid || l->free <= d) return;
   x->behind = l->cls;
+  int lower = l->cls == KMM_CLS_RC || l->cls == KMM_CLS_BE;
+  x->chain = lower || (l->cls == KMM_CLS_TT && l->pushed);
   double earliest = l->free - KMM_DIC_BYTES * b;
-  if (l->cls == KMM_CLS_TT) {  // late by the schedule, or behind a TT frame a lower one delayed
+  if (e->mode == KMM_TTM_SHUFFLE && (lower || l->cls == KMM_CLS_TT)) {
+    x->lo = (earliest > d ? earliest : d) - bound;  // at most a maximum frame behind [T8]
+    x->hi = lower || l->pushed ? d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound
+                               : l->free + pad + bound;
+  } else if (l->cls == KMM_CLS_TT && !l->pushed) {  // the schedule's own overlap
     x->lo = earliest - bound;
     x->hi = l->free + pad + bound;
-  } else if ((l->cls == KMM_CLS_RC || l->cls == KMM_CLS_BE) && e->mode == KMM_TTM_SHUFFLE) {
-    x->lo = (earliest > d ? earliest : d) - bound;
-    x->hi = d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound;
-  }  // RESERVE or PREEMPT behind a lower frame, or behind a PCF: the guard kept the line free
+  }  // RESERVE or PREEMPT behind a lower frame, behind a TT frame a lower one delayed, or behind
+     // a PCF: the free-by guard kept the line free for it
   // late whatever is in front; the block judges its own start, which its projection may put
   // up to the lane pad, two words and the projection margin after the line end
   int k = e->mode == KMM_TTM_SHUFFLE ? KMM_PC_SHUFFLE_LATE : KMM_PC_TT_LATE;
@@ -60,6 +65,7 @@ void kmm_line_frame(kmm_es_t *es, int ch, int rate, int cls, double sof, int len
   l->valid = 1;
   l->cls = cls;
   l->aborted = aborted;
+  l->pushed = 0;
   l->len = len;
   l->sof = sof;
   l->free = sof + kmm_line_ns(rate, len);

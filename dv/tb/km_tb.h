@@ -68,7 +68,7 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int arm_checked;
   int err_ch, err_entry;             /* TB_COMMIT_WIN: the table error's channel and entry */
   int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
-  int bad_next;                     /* the image's next-RESERVE word of err_ch/err_entry is off */
+  int bad_next;                     /* the image's RESERVE free-by word of err_ch/err_entry is off */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -87,7 +87,7 @@ typedef struct {
   int perm_log_check, npcf;
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];
-  int bad_next_ch, bad_next_entry;  /* entry whose next-RESERVE word the image corrupts, -1 none */
+  int bad_next_ch, bad_next_entry;  /* entry whose RESERVE free-by word the image corrupts, -1 none */
 } tb_commit_state_t;
 
 typedef struct {
@@ -276,7 +276,6 @@ int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const
 uint64_t tb_line_ctr_slack(int ch, int k);
 void tb_line_final(void);
 int tb_line_opt(const char *name, uint64_t v);  /* 1: a line-check option */
-int tb_disp_words(const kmm_cfg_t *b, int ch, int i, uint32_t w[4]);  /* returns the count */
 uint32_t tb_disp_write(const kmm_cfg_t *b, int ch, uint32_t crc,
                        uint32_t (*crc_word)(uint32_t, uint32_t));
 int tb_phy_rx_cut(int ch, int rate, double sfd, int len);

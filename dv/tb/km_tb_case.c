@@ -204,7 +204,7 @@ int tb_load_case(const char *path) {
       // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
       if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
       // 'code<n>:<ch>[:<entry>]': refused with that code; 'nextbad<ch>:<entry>': that entry's
-      // next-RESERVE word is off in the image, refused with the next-field code
+      // RESERVE free-by word is 8 ns off in the image, refused with the free-by code
       m->err_entry = m->kind == TB_COMMIT_WIN ? m->err_entry : -1;
       if (sscanf(d, "code%d:%d:%d", &m->err_code, &m->err_ch, &m->err_entry) >= 2)
         m->kind = TB_COMMIT_CODE;

@@ -195,9 +195,7 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   } else if (m->kind == TB_COMMIT_CODE) {
     int ch = (int)((data & KM_COMMIT_STATUS_CH_MASK) >> KM_COMMIT_STATUS_CH_SHIFT);
     int entry = (int)((data & KM_COMMIT_STATUS_ENTRY_MASK) >> KM_COMMIT_STATUS_ENTRY_SHIFT);
-    // a wrong next-RESERVE word shows at its own entry or at the next one, which it must match
-    int entry_ok = m->err_entry < 0 || entry == (m->err_entry & 0xFF) ||
-                   (m->bad_next && entry == ((m->err_entry + 1) & 0xFF));
+    int entry_ok = m->err_entry < 0 || entry == (m->err_entry & 0xFF);
     printf("tb: commit %d: COMMIT_STATUS 0x%08x (code %u ch %d entry %d)\n", t->a, data, code, ch,
            entry);
     if (!(data & KM_COMMIT_STATUS_FAILED) || (int)code != m->err_code || ch != m->err_ch ||

@@ -101,11 +101,14 @@ int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const
   ifg_sample(ch, rate, &es->line[ch], sof);
   account(ch, rate, KMM_CLS_TT, sof, f->len);
   kmm_line_frame(es, ch, rate, KMM_CLS_TT, sof, f->len, 0);
+  es->line[ch].pushed = x.chain && d > tb.tol_tt[rate];
   if (sof >= x.lo && sof <= x.hi) return 1;
   tb_error("TT %s frame of VL %d on ch%d started %.1f ns from its dispatch time %llu, allowed "
-           "%.1f to %.1f (%s in front)", mode_name[e->mode], vl, ch, d,
+           "%.1f to %.1f (in front: %s)", mode_name[e->mode], vl, ch, d,
            (unsigned long long)e->t_min, x.lo - (double)e->t_min, x.hi - (double)e->t_min,
-           x.behind < 0 ? "line free" : cls_name[x.behind]);
+           x.behind < 0                  ? "line free"
+           : x.behind == KMM_CLS_TT && x.chain ? "TT delayed by a lower frame"
+                                               : cls_name[x.behind]);
   return 0;
 }
 

@@ -47,7 +47,7 @@ def gen_hole():
     vl = 1
     for s in range(cc // slot):
         for i, off in enumerate(offsets):
-            c.vl(vl + i, 0x0100 + vl + i, "tt", mask=3)
+            c.vl(vl + i, 0x0100 + vl + i, "tt", mask=3, mfs=64)
             for ch in range(2):
                 c.disp(ch, s * slot + off + 40 * ch, vl + i, "reserve" if i == 5 else "shuffle")
         vl += len(offsets)
@@ -100,8 +100,8 @@ def gen_mix(key, seed):
     lengths = {v: rng.choice([59, 59, 120]) for v in range(1, 9 * clusters + 1)}
     tables = [mix_table(rng, rate, cc, clusters, lengths) for _ in range(2)]
     n = max(len(t) for t in tables)
-    for v in range(1, n + 1):
-        c.vl(v, 0x0100 + v, "tt", mask=3)
+    for v in range(1, n + 1):  # MFS the frame's length: the free-by chain is as loose as it gets
+        c.vl(v, 0x0100 + v, "tt", mask=3, mfs=lengths[v] + 5)
     for ch, table in enumerate(tables):
         for off, mode, vl in table:
             c.disp(ch, off, vl, mode)
@@ -129,7 +129,7 @@ def gen_late():
     modes = [(20000, "preempt"), (45000, "shuffle"), (45200, "reserve"), (70000, "preempt"),
              (85000, "shuffle")]
     for i, (off, mode) in enumerate(modes):
-        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3)
+        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=105)
         for ch in range(2):
             c.disp(ch, off + 40 * ch, 1 + i, mode)
     cycles = 30
@@ -154,7 +154,7 @@ def gen_ifg():
     c.reg("lead", 1300)
     n = 24
     for v in range(n):
-        c.vl(1 + v, 0x0100 + 1 + v, "tt", mask=3)
+        c.vl(1 + v, 0x0100 + 1 + v, "tt", mask=3, mfs=69)
         for ch in range(2):
             c.disp(ch, 3000 + 70 * v, 1 + v, "reserve")
     cycles = 100
@@ -209,7 +209,7 @@ def gen_lead():
                 c.disp(ch, off + 40 * ch, 1 + i, mode)
 
     for i in range(len(offsets)):
-        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3)
+        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
     tables()
     c.lines.append("bank 1")
     tables()
