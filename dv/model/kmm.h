@@ -282,10 +282,11 @@ double kmm_line_ns(int rate, int len);  /* preamble + frame + IFG at the pins */
  * dispatch, or PREEMPT unless it was cut, that it still covers bound ns after dispatch */
 int kmm_resv_crossed(const kmm_es_t *es, int ch, int rate, double sof, int len, int aborted,
                      double bound, kmm_resv_hit_t *hit);
-/* a TT frame of expectation e: its start window from the line in front, and its lateness
- * counted (certain in pc, possible in late_slack); then the line takes it */
-void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double bound,
-                   kmm_tt_launch_t *x);
+/* a TT frame of expectation e: its start window (tol ns around the expected start) from the line
+ * in front, and its lateness past dispatch + late_bound counted (certain in pc, possible in
+ * late_slack) */
+void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double tol,
+                   double late_bound, kmm_tt_launch_t *x);
 void kmm_line_frame(kmm_es_t *es, int ch, int rate, int cls, double sof, int len, int aborted);
 
 /* PCF layout and synchronization arithmetic */

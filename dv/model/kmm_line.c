@@ -30,7 +30,7 @@ int kmm_resv_crossed(const kmm_es_t *es, int ch, int rate, double sof, int len, 
 }
 
 void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double bound,
-                   kmm_tt_launch_t *x) {
+                   double late_bound, kmm_tt_launch_t *x) {
   const kmm_line_t *l = &es->line[ch];
   double d = (double)e->t_min, b = byte_ns(rate);
   double pad = KMM_LANE_BYTES * b;
@@ -55,8 +55,8 @@ void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double 
   // late whatever is in front; the block judges its own start, which its projection may put
   // up to the lane pad, two words and the projection margin after the line end
   int k = e->mode == KMM_TTM_SHUFFLE ? KMM_PC_SHUFFLE_LATE : KMM_PC_TT_LATE;
-  if (earliest > d + bound) es->pc[ch][k]++;
-  else if (l->free + 3.0 * pad + KMM_PROJ_NS > d + bound)
+  if (earliest > d + late_bound) es->pc[ch][k]++;
+  else if (l->free + 3.0 * pad + KMM_PROJ_NS > d + late_bound)
     es->late_slack[ch][k == KMM_PC_TT_LATE ? 0 : 1]++;
 }
 

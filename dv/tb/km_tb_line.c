@@ -9,6 +9,9 @@
 static const char *const cls_name[KMM_NUM_CLS] = {"TT", "RC", "BE", "PCF"};
 static const char *const mode_name[3] = {"RESERVE", "SHUFFLE", "PREEMPT"};
 static uint64_t crossed[KMM_MAX_CH];
+/* a TT frame is late past dispatch + this: the launch targets, and at 100 Mbit/s the silicon
+ * bound plus one MII cycle (units/sched.rst, lateness) */
+static const double late_bound[KMM_NUM_RATE] = {16.0, 24.0, 64.0};
 static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
 static uint64_t load_min;     /* opt load_min: percent of the line busy from first to last TT */
 
@@ -95,7 +98,7 @@ void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof) {
 int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f) {
   kmm_es_t *es = &tb.es;
   kmm_tt_launch_t x;
-  kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], &x);
+  kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], late_bound[rate], &x);
   double d = sof - (double)e->t_min;
   if (e->mode == KMM_TTM_SHUFFLE) tb_txchk_tt_shuffle_ok(ch, vl, e->t_min, d, rate);  // statistics
   ifg_sample(ch, rate, &es->line[ch], sof);

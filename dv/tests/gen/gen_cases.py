@@ -106,8 +106,10 @@ class Case:
             fp.write("\n".join(body) + "\n")
 
 
-# launch lead per rate: the PHY interface's documented /S/ latency after a launch step (mean)
-LAUNCH_COMP = (16, 20, 100)
+# launch lead per rate (units/sched.rst, launch compensation): the Gray step reaches /S/ after
+# two to three PHY cycles, so the mean latency of 2.5 PHY cycles plus 1 ns for the core edge
+PHY_CYCLE_NS = (6.4, 8.0, 40.0)
+LAUNCH_COMP = tuple(round(2.5 * t) + 1 for t in PHY_CYCLE_NS)  # 17, 21, 101 ns
 
 
 def common_regs(c, rates, cc_log2=0, ic_dur=20000):
