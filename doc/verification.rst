@@ -31,8 +31,8 @@ Environment
   times and the receive stamps the model uses. The testbench asserts it strictly increasing.
 * Pin times: a transmitted symbol counts from the PHY clock edge that launches it (one PHY cycle
   before the edge that samples it), the convention of the documented PHY latencies; a received
-  SFD counts from the edge at which the block samples it. LAUNCH_COMP is programmed with the
-  documented mean /S/ latency after a launch step (16, 20, 100 ns).
+  SFD counts from the edge at which the block samples it. LAUNCH_COMP is programmed as the
+  specification derives it (2.5 PHY cycles + 1 ns: 17, 21, 101 ns; ``units/sched.rst``).
 * Reset: rst_n starts high and falls before the first clock edge (asynchronous resets see an
   edge), is held 50 core cycles, and the first register access waits 4 core cycles per VL entry
   for the table owners' RAM sweeps.
@@ -174,6 +174,71 @@ projection with a full PHY FIFO [T2] has no probe of its own: back-to-back BE un
 (tb_tx_tt_*, tb_tx_modes) would make TT late if it ran early. Not covered at the top level: the
 held-frame launch after loss of synchronization [T1] (the network model's SMs cannot stop, and
 the model does not follow sync state) and held frames beside PCF slots [T4] (needs the SM role).
+
+Transmit line: reservation, lateness, IFG, BAG and lead
+-------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_tx_line.py``, make fragment ``dv/tb/tx_line.mk``. The model's
+transmit line (``dv/model/kmm_line.c``, driven from ``km_tb_line.c``) follows every frame on the
+pins of each channel and judges, for every test:
+
+* Media reservation: no RC or BE frame (whole or cut) that starts before a staged RESERVE
+  dispatch, or a PREEMPT dispatch unless it is cut, is still on the line (frame, preamble, IFG)
+  past that dispatch plus the launch limit, however many entries stand before it.
+* TT start: at dispatch within the launch limit (16, 24, 42 ns); behind a TT frame that
+  overlaps by the schedule itself, at its line end (plus up to the lane pad); a SHUFFLE frame
+  behind a lower frame, or behind TT frames one delayed, at most one maximum frame late. A
+  RESERVE or PREEMPT frame behind TT frames that a lower frame delayed must still be on time:
+  the free-by times (``units/sched.rst``) keep the chain in front of it free.
+* Lateness: a RESERVE or PREEMPT frame later than dispatch + 16, 24, 64 ns counts ``tt_late``,
+  a SHUFFLE frame ``shuffle_late``, whatever is in front; where the model's line end leaves
+  the verdict within the block's projection margin (lane pad, two words, 48 ns) the counter may
+  exceed the model by those frames.
+* The host image carries each entry's free-by times for RESERVE and PREEMPT, from the bank's
+  VL MFS and port rate (``km_tb_image.c``); ``commit ... code<n>:<ch>[:<entry>]`` expects a
+  refusal with that code, ``nextbad<ch>:<entry>`` corrupts that entry's RESERVE free-by word.
+* ``opt measure_min``: the launch measurement needs that many TT frames; ``opt load_min``: the
+  line is busy that share of the time from the first to the last TT frame (frames with
+  preamble and IFG); ``opt ifg_check``: back-to-back TT frames on ch0 at 10 Gbit/s keep the
+  deficit idle count within 3 bytes at every gap, so each run totals at least 12 bytes a gap
+  less 3, MEASURED mean.
+
+==================  ==========  =============================================  ============
+test                config      what                                           case
+==================  ==========  =============================================  ============
+tb_tx_resv_hole     bench 10G   lead 1.3 us; per 5 us slot SHUFFLE entries at  RESERVE hole
+                                0.50, 0.57, 0.64, 0.71, 0.78 us and RESERVE
+                                at 0.85 us (64-byte frames, MFS 64) under
+                                1,514-byte BE at 88 % of the line, 25 cycles
+tb_tx_resv_mix_*    bench 10G,  random mode mixes (seeds 101-103): runs of 5   RESERVE hole
+                    1G, 100M    to 8 mostly SHUFFLE entries ended by RESERVE
+                                or PREEMPT up to a frame later; lead 1.3,
+                                13, 130 us; 1,514-byte BE at ~77 % plus
+                                random BE and a 1,518-byte RC VL
+tb_tx_late          bench 1G    PREEMPT under back-to-back 1,514-byte BE at    lateness
+                                every phase (97 us cycle), RESERVE 200 ns
+                                behind a SHUFFLE entry, SHUFFLE behind lower
+                                frames; counters against the model
+tb_tx_ifg_dic       bench 10G   24 RESERVE entries 70 ns apart, 69-byte        IFG / DIC
+                                frames (89 bytes with preamble and IFG), 100
+                                cycles: 2,300 back-to-back gaps
+tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   BAG at a
+                                BAG 2 ms, next frame at 0.15 ms: not before    commit
+                                2 ms (last release + new BAG)
+tb_tx_lead_100m     bench 100M  lead 130 us: a TT frame written 100 us before  lead
+                                its dispatch waits a cycle; commit accepted
+tb_tx_lead_short    bench 10G   lead 20 us: commit moving ch1 to 100M with     lead
+                                entries refused (code 14, ch1); to 1G accepted
+tb_tx_lead_edge     bench 1G    lead 123,600 ns: ch1 to 100M refused (code     lead
+                                14), to 1G accepted
+tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    lead
+                                (code 14, ch0), both commits
+==================  ==========  =============================================  ============
+
+tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel
+in one cluster (150 ns apart at 10G, 720 ns at 1G), RC VLs of 1,518-byte frames at BAG, BE of
+1,514 bytes plus random lengths, offered above the line rate (HOL_TIMEOUT off); each needs
+10,000 TT frames measured (``opt measure_min``) and the line busy 90 % of the time.
 
 Receive, synchronization and commit tests
 -----------------------------------------

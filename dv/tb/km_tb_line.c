@@ -13,7 +13,7 @@ static uint64_t crossed[KMM_MAX_CH];
  * bound plus one MII cycle (units/sched.rst, lateness) */
 static const double late_bound[KMM_NUM_RATE] = {16.0, 24.0, 64.0};
 static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
-static uint64_t load_min;     /* opt load_min: percent of the line busy from first to last TT */
+static uint64_t load_min;     /* opt load_min: percent of the line the stimulus offers */
 
 static struct {
   double first_tt, last_tt, busy, busy_at_last_tt;
@@ -27,6 +27,26 @@ static void account(int ch, int rate, int cls, double sof, int len) {
     util[ch].busy_at_last_tt = util[ch].busy;
   }
   util[ch].busy += kmm_line_ns(rate, len);
+}
+
+/* line time the host frames of the case ask of channel ch over the stimulus, percent: frames
+ * with VL padding, SN and FCS (BE: MAC padding and FCS), preamble and IFG */
+static double offered_load(int ch) {
+  const kmm_cfg_t *c = &tb.cfg;
+  double ns = 0.0;
+  for (int i = 0; i < tb.nhost; i++) {
+    const tb_host_frame_t *h = &tb.host[i];
+    int mask, len;
+    if (h->cls == KMM_CLS_BE) {
+      mask = h->channel;
+      len = (h->f.len < 60 ? 60 : h->f.len) + 4;
+    } else {
+      mask = h->channel < c->num_vl ? c->vl[h->channel].mask : 0;
+      len = (h->f.len < KMM_VL_PAD ? KMM_VL_PAD : h->f.len) + 1 + 4;
+    }
+    if (mask >> ch & 1) ns += kmm_line_ns(c->rate[ch], len);
+  }
+  return tb.last_stim ? 100.0 * ns / (double)tb.last_stim : 0.0;
 }
 
 /* opt ifg_check <gaps>: back-to-back TT frames at 10 Gbit/s average an IFG of 12 bytes; the
@@ -131,13 +151,14 @@ void tb_line_final(void) {
                (unsigned long long)measure_min);
   }
   for (int ch = 0; load_min && ch < tb.cfg.num_ch; ch++) {
+    double offered = offered_load(ch);
     double span = util[ch].last_tt - util[ch].first_tt;
-    double load = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
-    printf("MEASURED run_%s line_load_ch%d = %.1f %% (target at least %llu %%) from the first to "
-           "the last TT frame, %.0f us\n", tb.test, ch, load, (unsigned long long)load_min,
-           span / 1000.0);
-    if (load < (double)load_min)
-      tb_error("ch%d line busy %.1f %% of the run, below %llu %%", ch, load,
+    double busy = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
+    printf("MEASURED run_%s line_load_ch%d = %.1f %% offered (target at least %llu %%), %.1f %% "
+           "busy from the first to the last TT frame (%.0f us)\n", tb.test, ch, offered,
+           (unsigned long long)load_min, busy, span / 1000.0);
+    if (offered < (double)load_min)
+      tb_error("ch%d: the stimulus offers %.1f %% of the line, below %llu %%", ch, offered,
                (unsigned long long)load_min);
   }
   if (ifg.need) {

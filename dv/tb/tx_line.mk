@@ -3,7 +3,8 @@
 # back-to-back held frames, BAG across a commit, lead against the port rate; cases from
 # dv/tests/gen/gen_tx_line.py.
 TESTS += tb_tx_resv_hole tb_tx_resv_mix_10g tb_tx_resv_mix_1g tb_tx_resv_mix_100m tb_tx_late \
-  tb_tx_ifg_dic tb_tx_bag_commit tb_tx_lead_100m tb_tx_lead_short
+  tb_tx_late_cut tb_tx_ifg_dic tb_tx_bag_commit tb_tx_lead_100m tb_tx_lead_short tb_tx_lead_edge \
+  tb_tx_lead_commit
 
 run_tb_tx_resv_hole:
 	$(call tb_run,tb_tx_resv_hole,$(TB_BENCH),tx_resv_hole.txt,+seed=61)
@@ -20,6 +21,9 @@ run_tb_tx_resv_mix_100m:
 run_tb_tx_late:
 	$(call tb_run,tb_tx_late,$(TB_BENCH),tx_late.txt,+seed=65)
 
+run_tb_tx_late_cut:
+	$(call tb_run,tb_tx_late_cut,$(TB_BENCH),tx_late_cut.txt,+seed=72)
+
 run_tb_tx_ifg_dic:
 	$(call tb_run,tb_tx_ifg_dic,$(TB_BENCH),tx_ifg_dic.txt,+seed=66)
 
@@ -31,3 +35,9 @@ run_tb_tx_lead_100m:
 
 run_tb_tx_lead_short:
 	$(call tb_run,tb_tx_lead_short,$(TB_BENCH),tx_lead_short.txt,+seed=69)
+
+run_tb_tx_lead_edge:
+	$(call tb_run,tb_tx_lead_edge,$(TB_BENCH),tx_lead_edge.txt,+seed=70)
+
+run_tb_tx_lead_commit:
+	$(call tb_run,tb_tx_lead_commit,$(TB_BENCH),tx_lead_commit.txt,+seed=71)

@@ -229,7 +229,7 @@ def gen_rx_vl():
 # back before the cluster; offered load (TT, RC at BAG, BE) is above the line rate, so the line
 # stays busy but for the guard's idle time.
 TX_TT = {
-    "10g": ("10G", 20000, 32, 150, 59, (4, 40000, 1513), [((1514, 1514), 1800), ((64, 1514), 10000)],
+    "10g": ("10G", 20000, 32, 80, 59, (4, 40000, 1513), [((1514, 1514), 1800), ((64, 1514), 10000)],
             160),
     "1g": ("1G", 40000, 32, 720, 59, (2, 200000, 1513), [((1514, 1514), 60000), ((64, 1514), 60000)],
            160),
@@ -253,8 +253,9 @@ def gen_tx_tt(key):
     for ch in range(2):
         for v in range(n_tt):
             c.disp(ch, first + v * spacing + ch * 40, 1 + v, "reserve")
+    rc_base = 20 if n_tt < 20 else 40  # RC VL indices above the TT ones
     for r in range(n_rc):
-        c.vl(20 + r, 0x0200 + 20 + r, "rc", mask=3, prio=r % 4, bag=bag, jit=bag // 10)
+        c.vl(rc_base + r, 0x0200 + rc_base + r, "rc", mask=3, prio=r % 4, bag=bag, jit=bag // 10)
     c.opt("bp_tx", 10)
     c.opt("rc_jitter", 500000)
     end = cycles * cc
@@ -270,7 +271,7 @@ def gen_tx_tt(key):
         c.load("tt", 1 + v, tt_len, cc, offset, end)
     for r in range(n_rc):
         spread = 0 if key == "100m" else bag // n_rc * r  # maximum RC frames apart
-        c.load("rc", 20 + r, rc_len, bag, 37 * r + spread, end)
+        c.load("rc", rc_base + r, rc_len, bag, 37 * r + spread, end)
     for (be_lo, be_hi), be_gap in be_loads:
         c.lines.append(f"load be 3 {PEER.replace(':', '')} {be_lo} {be_hi} {be_gap} {end}")
     c.write()

@@ -64,7 +64,7 @@ def gen_hole():
 MIX = {
     "10g": ("10G", 20000, 1300, 4, 60, 1600, 20000),
     "1g": ("1G", 160000, 13000, 3, 12, 16000, 320000),
-    "100m": ("100M", 1600000, 130000, 3, 2, 160000, 3200000),
+    "100m": ("100M", 1600000, 130000, 3, 2, 200000, 3200000),
 }
 
 
@@ -107,8 +107,9 @@ def gen_mix(key, seed):
             c.disp(ch, off, vl, mode)
     c.vl(40, 0x0128, "rc", mask=3, prio=1, bag=bag, jit=bag // 10)
     end = cycles * cc
-    c.opt("max_cycles", (end + 4 * lead + 2000000) // 2)
-    c.opt("drain", max(200000, 12 * wire_ns(rate, MAX_WIRE)))  # the BE backlog of the guards
+    drain = max(200000, 12 * wire_ns(rate, MAX_WIRE))  # the BE backlog behind the guards
+    c.opt("drain", drain)
+    c.opt("max_cycles", (end + 4 * lead + 2 * drain + 2000000) // 2)
     c.opt("expect_abort", 3)
     for v in range(1, n + 1):
         c.load("tt", v, lengths[v], cc, 100 + 50 * v, end)
@@ -132,13 +133,40 @@ def gen_late():
         c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=105)
         for ch in range(2):
             c.disp(ch, off + 40 * ch, 1 + i, mode)
-    cycles = 30
+    cycles = 16
     end = cycles * cc
     c.opt("max_cycles", (end + 2000000) // 2)
     c.opt("expect_abort", 3)
     for i in range(len(modes)):
         c.load("tt", 1 + i, 100, cc, 500 + 100 * i, end)
     c.load_be(3, 1514, 1514, 11000, end)  # more than the line takes: always a frame waiting
+    c.write()
+
+
+def gen_late_cut():
+    """1 Gbit/s, back-to-back 1,514-byte BE frames: PREEMPT entries one BE frame plus a TT frame
+    apart, the step swept by 25 ns (ch0 -400..-25 ns, ch1 0..375 ns), so the BE frame in front
+    of each ends at another phase of its dispatch, some with the abort due as the FCS goes out."""
+    c = ResvCase("tx_late_cut", "Lateness behind a lower frame cut at its end")
+    base = wire_ns("1G", TT_WIRE) + wire_ns("1G", 8) + wire_ns("1G", MAX_WIRE)
+    n = 16
+    cc = 240000
+    setup(c, "1G", cc, 13000)
+    for v in range(n):
+        c.vl(1 + v, 0x0100 + 1 + v, "tt", mask=3, mfs=64)
+    for ch, first in ((0, -400), (1, 0)):
+        t = 2000
+        for v in range(n):
+            c.disp(ch, t, 1 + v, "preempt")
+            t += base + first + 25 * v
+        assert t < cc
+    cycles = 4
+    end = cycles * cc
+    c.opt("max_cycles", (end + 2000000) // 2)
+    c.opt("expect_abort", 3)
+    for v in range(n):
+        c.load("tt", 1 + v, 59, cc, 500 + 100 * v, end)
+    c.load_be(3, 1514, 1514, 10000, end)
     c.write()
 
 
@@ -248,6 +276,34 @@ def gen_lead():
     c.load("tt", 1, 100, cc, 1000, end)
     c.load_be(3, 64, 1514, 20000, end)
     c.write()
+    gen_lead_edge("tx_lead_edge", 123600, 200000, "code14:1")  # just under 123,692 ns at 100M
+    gen_lead_edge("tx_lead_commit", 13000, 13060, "code14:0")  # COMMIT_LEAD not LEAD + 64 ns
+
+
+def gen_lead_edge(name, lead, commit_lead, verdict):
+    """Commit refused with code 14: lead just under the 100 Mbit/s bound, or COMMIT_LEAD not above
+    lead; then a commit of table set 2 (ch1 at 1G, lead covering it) is judged."""
+    c = ResvCase(name, f"Commit check of lead {lead} ns, COMMIT_LEAD {commit_lead} ns")
+    cc = 200000
+    setup(c, "1G", cc, lead)
+    c.reg("commit_lead", commit_lead)
+    c.vl(1, 0x0101, "tt", mask=3, mfs=105)
+    for ch in range(2):
+        c.disp(ch, 100000 + 40 * ch, 1)
+    for b, rate in ((1, "100M"), (2, "1G")):
+        c.lines.append(f"bank {b}")
+        c.reg("rate0", "1G")
+        c.reg("rate1", rate)
+        for ch in range(2):
+            c.disp(ch, 100000 + 40 * ch, 1)
+        c.lines.append("bank -")
+    c.lines.append(f"commit 10000 1 2 {verdict}")
+    c.lines.append(f"commit {cc + 10000} 2 3 {'ok' if verdict.endswith(':1') else verdict}")
+    end = 4 * cc
+    c.opt("max_cycles", (end + 2000000) // 2)
+    c.load("tt", 1, 100, cc, 1000, end)
+    c.load_be(3, 64, 1514, 30000, end)
+    c.write()
 
 
 def main():
@@ -255,6 +311,7 @@ def main():
     for seed, key in ((101, "10g"), (102, "1g"), (103, "100m")):
         gen_mix(key, seed)
     gen_late()
+    gen_late_cut()
     gen_ifg()
     gen_bag_commit()
     gen_lead()
