@@ -127,7 +127,7 @@ Transmit scheduling
 =========  ==============  ======  ============================  ==========
 offset     name            access  fields                        reset
 =========  ==============  ======  ============================  ==========
-0x200      LEAD            RW      [15:0] TT staging lead        2000
+0x200      LEAD            RW      [23:0] TT staging lead, ns    2000
 0x204      HOL_TIMEOUT     RW      head-of-line timeout          1000000
 0x210+4r   LAUNCH_COMP[r]  RW      [15:0] launch lead, rate r    0
 0x220+4r   PATH_LAT[r]     RW      [15:0] MAC-to-pin latency     0
@@ -180,12 +180,13 @@ bits     name        meaning
                      5 acceptance count > NUM_ACC, 6 acceptance open below the previous,
                      7 open ≥ close, 8 more than 8 windows occupied, 9 table-bus timeout,
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
-                     armed, 12 no cycle origin
-17:16    ERR_CH      channel of a table error (codes 2-9)
+                     armed, 12 no cycle origin, 13 dispatch w1 selector or w2/w3 free-by
+                     time wrong, 14 LEAD or COMMIT_LEAD too short for the port rate
+17:16    ERR_CH      channel of a table error (codes 2-9, 13, 14)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================
 
-DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9 raise COMMIT_ERR,
+DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9, 13 and 14 raise COMMIT_ERR,
 10-12 COMMIT_LATE; either unlocks.
 
 Sequence: load the shadow bank (windows 1-3, RATE); write COMMIT_CRC with zlib's CRC-32 of the
@@ -249,8 +250,8 @@ window      word address                     contents
 VL          8 × VL + w, w < 5                w0 vl_id[31:16] flags[15:0]; w1 mcfl[31:24]
                                              rc_depth[23:16] mfs[10:0]; w2 BAG; w3 jitter
                                              tolerance; w4 SKEW_MAX
-dispatch    2 × e + w, e < NUM_SCHED;        w0 offset; w1 mode[17:16] VL index[15:0]
-            0x800 = entry count
+dispatch    4 × e + w, e < NUM_SCHED;        w0 offset; w1 pre_sel[21:20] res_sel[19:18]
+            0x800 = entry count              mode[17:16] VL index[15:0]; w2 res_by; w3 pre_by
 acceptance  4 × e + w, e < NUM_ACC, w < 3;   w0 open, w1 close, w2 VL index
             0x800 = entry count
 ==========  ===============================  ===============================================

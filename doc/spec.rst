@@ -160,8 +160,9 @@ Tables
 =============  =========  =========================  ==============================================
 table          per        entries flight / bench     entry (32-bit words)
 =============  =========  =========================  ==============================================
-dispatch       channel    256 / 32, two banks        w0 offset in the cycle (ns); w1 mode[17:16],
-                                                     VL index[15:0]; count at 0x800
+dispatch       channel    256 / 32, two banks        w0 offset in the cycle (ns); w1 pre_sel[21:20]
+                                                     res_sel[19:18] mode[17:16] VL index[15:0];
+                                                     w2 res_by, w3 pre_by (ns); count at 0x800
 acceptance     channel    256 / 32, two banks        w0 open offset, w1 close offset (ns), w2 VL
                                                      index; count at 0x800
 VL             –          1,024 / 64, two banks      w0 vl_id[31:16] flags[15:0]; w1 mcfl[31:24]
@@ -172,11 +173,13 @@ port rate      channel    1, two banks               km_rate_e: 0 10G, 1 1G, 2 1
 
 VL flags: 0 valid, 1 tx enable, 2 rx enable, [4:3] class (0 TT, 1 RC), 5 deliver-all, 6 SN
 integrity check, [9:8] RC level, [14:12] transmit channel mask. Dispatch and acceptance entries
-are sorted by offset. Dispatch modes: 0 reservation, 1 shuffling, 2 preemption.
+are sorted by offset. Dispatch modes: 0 reservation, 1 shuffling, 2 preemption. ``res_by`` and
+``pre_by`` are the host's free-by times of the next RESERVE and PREEMPT entry (selector 0 none,
+1 this cycle, 2 next cycle; ``units/sched.rst``).
 
 Commit image: the CRC the host writes to COMMIT_CRC is zlib's CRC-32 of these words, each as four
 bytes, least significant first, in this order: for channel 0, 1, ... in turn, that channel's
-dispatch count and its ``2 × count`` entry words, then its acceptance count and its
+dispatch count and its ``4 × count`` entry words, then its acceptance count and its
 ``4 × count`` entry words (word 3 of each entry is zero); then for each VL in ascending index its
 words 0 to 4; then the port rate of each channel. COMMIT locks the shadow bank, walks and checks
 this image, arms if the target communication cycle starts at least COMMIT_LEAD ahead, swaps

@@ -114,7 +114,8 @@
 #define KM_R_100M              2u
 
 /* Transmit scheduling */
-#define KM_LEAD                0x200u
+#define KM_LEAD                0x200u      /* [23:0] ns */
+#define KM_LEAD_MASK           0x00FFFFFFu
 #define KM_HOL_TIMEOUT         0x204u
 #define KM_LAUNCH_COMP(r)      (0x210u + 4u * (r))
 #define KM_PATH_LAT(r)         (0x220u + 4u * (r))
@@ -164,6 +165,8 @@
 #define KM_COMMIT_LATE         10u
 #define KM_COMMIT_RECHECK      11u
 #define KM_COMMIT_NO_CYCLE     12u
+#define KM_COMMIT_NEXT_FIELD   13u         /* w1 selector or w2/w3 free-by time wrong */
+#define KM_COMMIT_LEAD_SHORT   14u         /* LEAD or COMMIT_LEAD too short for the rate */
 
 /* Interrupts */
 #define KM_IRQ_STATUS          0x500u      /* W1C */
@@ -219,11 +222,20 @@
 #define KM_TBL_CH_STRIDE       0x4000u
 #define KM_TBL_COUNT_WORD      0x800u
 #define KM_DISP_ADDR(c, word)  (KM_WIN_DISP + KM_TBL_CH_STRIDE * (c) + 4u * (word))
-#define KM_DISP_ENTRY(c, e, w) KM_DISP_ADDR(c, 2u * (e) + (w)) /* w0 offset, w1 mode and VL */
+/* w0 offset; w1 selectors, mode and VL; w2, w3 free-by offsets for RESERVE and PREEMPT */
+#define KM_DISP_WORDS          4u
+#define KM_DISP_ENTRY(c, e, w) KM_DISP_ADDR(c, KM_DISP_WORDS * (e) + (w))
 #define KM_DISP_COUNT(c)       KM_DISP_ADDR(c, KM_TBL_COUNT_WORD)
 #define KM_DISP_MODE_SHIFT     16
 #define KM_DISP_MODE_MASK      0x00030000u
 #define KM_DISP_VL_MASK        0x0000FFFFu
+#define KM_DISP_NRES_SEL_SHIFT 18
+#define KM_DISP_NRES_SEL_MASK  0x000C0000u
+#define KM_DISP_NPRE_SEL_SHIFT 20
+#define KM_DISP_NPRE_SEL_MASK  0x00300000u
+#define KM_DISP_NEXT_NONE      0u          /* no entry of that mode in the table */
+#define KM_DISP_NEXT_THIS      1u          /* w2/w3 is an offset in this communication cycle */
+#define KM_DISP_NEXT_CYCLE     2u          /* ... in the next one */
 #define KM_TTM_RESERVE         0u
 #define KM_TTM_SHUFFLE         1u
 #define KM_TTM_PREEMPT         2u

@@ -196,7 +196,7 @@ package km_pkg;
     logic [NUM_CH-1:0][NUM_RATE-1:0][15:0] tx_delay;      // static send delay per port and rate, ns
     logic [NUM_CH-1:0][NUM_RATE-1:0][15:0] rx_delay;      // static receive delay per port and rate, ns
     // transmit scheduling
-    logic [15:0]                          lead;           // TT staging lead, ns
+    logic [23:0]                          lead;           // TT staging lead, ns
     logic [NUM_RATE-1:0][15:0]            launch_comp;    // launch event lead per rate, ns
     logic [NUM_RATE-1:0][15:0]            path_lat;       // MAC-to-pin latency per rate, ns
     logic [31:0]                          hol_timeout;    // ns

@@ -26,7 +26,8 @@ km_tt_sched
 ============== ==================================================================================
 module         does
 ============== ==================================================================================
-km_sch_walk    dispatch RAMs (offset; mode and VL), counts, table bus, the walk one entry ahead
+km_sch_walk    dispatch RAMs (offset; mode, VL, selectors; res_by; pre_by), counts, table bus,
+               the walk one entry ahead
 km_sch_held    held list: sorted insert in one cycle, pop of the head, earliest guard per kind
 km_sch_next_in next IN in the SM role, counted in front of the guards until its slot is held
 km_sch_dur     line time of one frame at a rate: (8 + max(len, 60) + 4 + 12) x byte time
@@ -43,7 +44,37 @@ Walk. Entries of communication cycle N come from the active bank, or from the sh
 a commit is armed and N is at or after its target; an entry fetched from the wrong bank (the
 commit armed after the fetch) is fetched again. The walk starts with the communication cycle
 after run (``cc_valid``, ``en``, ``ch_en``) rises and stays at most one cycle ahead of time.
-Dispatch time = cycle start + offset, on 40 bits.
+Dispatch time = cycle start + offset, on 40 bits; the free-by times likewise, from the next
+cycle's start for selector 2. RAM outputs are registered before the adds. Between a take and
+the next fetch the walk keeps presenting the last entry's free-by times (a lower bound).
+
+Free-by times. A lower frame that crosses a SHUFFLE or PREEMPT dispatch pushes that TT frame,
+which may push the next, up to a RESERVE. So each entry carries, per guarded mode, the time by
+which the line must be free of lower frames for the next entry of that mode (itself included)
+to leave on time. The host computes them backwards over the table:
+
+::
+
+  d[k]   = (max(MFS of k's VL, 64) + 28) byte times at the port rate, rounded up to ns
+           (frame, preamble 8, IFG 12, lane pad 8)
+  H[k]   = off[k]                          k is RESERVE
+           max(off[k], H[k+1] - d[k])      otherwise; after the last entry H[0] + cycle length
+  res_by = H[k] as an offset, res_sel 1 (this cycle) or 2 (next cycle); 0 if no RESERVE
+  pre_by, pre_sel: the same with PREEMPT for RESERVE
+
+H never falls below the entry's offset and rises along the table, so the earliest TT entry not
+yet sent holds the tightest one. Example, 10G, 64-byte SHUFFLE frames (d = 73.6 ns) at 0.50,
+0.57, 0.64, 0.71, 0.78 us and a RESERVE at 0.85 us: H = 0.50 .. 0.78 (each its own offset, as the
+frames already overlap), so no lower frame may end after 0.50 us.
+
+Commit check (``km_host_imgchk``), per channel, on the image words: selectors 0 to 2; selector
+0 on every entry exactly when the table has no entry of that mode; an entry of the mode has
+selector 1 and its own offset; any other has ``off[k] <= H[k] <= max(off[k], H[k+1] - dmin)``
+(the last against ``H[0] +`` cycle length), ``dmin`` the 92-byte time (74, 736, 7360 ns).
+Failing that is code 13. Code 14: a channel with entries whose shadow rate gives ``LEAD <=``
+longest frame (MAX_FRAME + 28 byte times) + 12 ns, that is 1,249 / 12,380 / 123,692 ns at
+10G / 1G / 100M, or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle
+has been staged, and one fetched but not staged is fetched again from the armed bank.
 
 Staging. When ``now + lead >= dispatch`` the entry is staged if ``sync_ok`` (else skipped): one
 TT pop in flight, a hit becomes a held frame, a miss is counted ``tt_empty``. PCF slots enter
@@ -66,9 +97,9 @@ in the held list, not in the PHY).
 
 A lower frame fits when all of these hold:
 
-- ``proj_start + dur + pad <= guard``: the earliest RESERVE dispatch (held, pending or next in
-  the walk); for a frame aborted before, the earliest TT dispatch of any mode [T8];
-- before the earliest PREEMPT dispatch it either ends (with the pad), or can still be cut in time:
+- ``proj_start + dur + pad <= guard``: the earliest RESERVE free-by time (held, pending or the
+  walk's entry); for a frame aborted before, the earliest TT dispatch of any mode [T8];
+- before the earliest PREEMPT free-by time it either ends (with the pad), or can still be cut in time:
   ``proj_start + len x 0.297 + abort tail + 64 ns <= dispatch`` (see preemption);
 - while a commit is armed, ``proj_start + dur <=`` the start of the target communication
   cycle (see commit).
@@ -155,8 +186,8 @@ Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at t
 (``host_sch_rate_next_i``) for its tag, launch adapter, line time and margin, so it waits on the
 new adapter while the old one drains [T7]. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
-Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 2e offset, 2e+1 ``{mode[17:16], vl}``,
-TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
+Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
+``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
 acked. The walk has the RAM port first; an access waits at most two cycles.
 
 Settings: ``lead`` must cover pop, insert, 6 settle cycles, the buffer read and the MAC and PHY
@@ -177,9 +208,11 @@ Limits:
 - The projection rounds word and byte times up and adds 48 ns and the lane pad: guards are a
   little conservative, never optimistic. The pad is the worst case (8 byte times); the packer's
   lane is not tracked.
-- The guards see the held list, the pending pop and the walk's next entry only, so a RESERVE
-  entry behind a not yet staged SHUFFLE or PREEMPT entry is unguarded until that entry is
-  staged: ``lead`` must exceed the longest frame at the port rate (12.3 us at 1 Gbit/s).
+- The commit check bounds the free-by chain with minimum frames only: the VL table (MFS) comes
+  after the dispatch tables in the image. A host that computes ``d[k]`` too short passes the
+  check and can make a RESERVE or PREEMPT frame late (counted ``tt_late``).
+- A PCF between a free-by time and its RESERVE entry is not in the chain; it is counted in
+  front of the guard only if it is before the free-by time.
 - The abort lead assumes the buffer reader delivers the aborted frame's rest at about one
   beat per cycle (0.96 measured for the reader); a slower reader makes a PREEMPT frame late.
 - The cut rule idles the line for up to about 0.3 ns per byte of the waiting frame plus the

@@ -135,7 +135,9 @@ package km_host_pkg;
     KM_CMT_BUS         = 4'd9,   // table-bus timeout while reading the image
     KM_CMT_LATE        = 4'd10,  // target not COMMIT_LEAD ahead when arming [T6]
     KM_CMT_RECHECK     = 4'd11,  // COMMIT_CYCLE write or cycle jump while armed: lead lost [S4]
-    KM_CMT_NO_CYCLE    = 4'd12   // no communication-cycle origin (cc_valid low)
+    KM_CMT_NO_CYCLE    = 4'd12,  // no communication-cycle origin (cc_valid low)
+    KM_CMT_NEXT_FIELD  = 4'd13,  // dispatch selector or free-by time wrong
+    KM_CMT_LEAD_SHORT  = 4'd14   // LEAD or COMMIT_LEAD too short for the port rate
   } km_commit_code_e;
 
   typedef struct packed {

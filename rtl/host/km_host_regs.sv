@@ -84,7 +84,7 @@ module km_host_regs
     r.pi_kp_shift       = 5'(KP_SHIFT_RESET);
     r.pi_ki_shift       = 5'(KI_SHIFT_RESET);
     r.slew_max          = 24'(SLEW_MAX_RESET);
-    r.lead              = 16'(LEAD_RESET);
+    r.lead              = 24'(LEAD_RESET);
     r.hol_timeout       = 32'(HOL_TIMEOUT_RESET);
     for (int i = 0; i < NUM_POOL; i++) r.pool_limit[i] = CELL_CNT_W'(POOL_LIMIT_RESET);
     for (int c = 0; c < NUM_CH; c++) begin
@@ -248,7 +248,7 @@ module km_host_regs
         rdata[15:0]  = sync_status_i.clique_events;
         rdata[31:16] = sync_status_i.integrations;
       end
-      R_LEAD:              rdata[15:0] = regs_q.lead;
+      R_LEAD:              rdata[23:0] = regs_q.lead;
       R_HOL_TIMEOUT:       rdata = regs_q.hol_timeout;
       R_COMMIT:            rdata = '0;  // write-only pulse
       R_COMMIT_CYCLE:      rdata = regs_q.commit_cycle;
@@ -395,7 +395,7 @@ module km_host_regs
       end
       R_SLEW_MAX:          regs_nxt.slew_max = merged[23:0];
       R_HOST_CORR:         regs_nxt.host_corr = merged;
-      R_LEAD:              regs_nxt.lead = merged[15:0];
+      R_LEAD:              regs_nxt.lead = merged[23:0];
       R_HOL_TIMEOUT:       regs_nxt.hol_timeout = merged;
       R_COMMIT_CYCLE:      regs_nxt.commit_cycle = merged;
       R_COMMIT_CRC:        regs_nxt.commit_crc = merged;
