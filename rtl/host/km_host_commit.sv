@@ -29,13 +29,13 @@ module km_host_commit
   localparam int IDX_W = (VL_W > IMG_ENT_W + 1) ? VL_W : IMG_ENT_W + 1;
   localparam int CNT_W = IMG_ENT_W + 1;  // 0..NUM_SCHED or 0..NUM_ACC
   localparam int WSEL_W = 3;
-  localparam int DISP_LAST_WORD = 1;
+  localparam int DISP_LAST_WORD = 3;
   localparam int ACC_LAST_WORD = 3;  // no field: zero in the image, not read
   // wrap pass: words 0 and 1 read, then wait for the check's answer; it starts with the shift
   localparam int WRAP_WAIT = 2;
   localparam int WRAP_INIT = 3;
   localparam int VL_LAST_WORD = KM_VLW_SKEW;
-  localparam int DISP_WORD_LOG2 = 1;
+  localparam int DISP_WORD_LOG2 = 2;
   localparam int ACC_WORD_LOG2 = 2;
   localparam int VL_WORD_LOG2 = $clog2(VL_WORDS);
   localparam logic [7:0] CRC_BE_WORD = 8'h0F;  // four bytes, least significant first
@@ -424,6 +424,8 @@ module km_host_commit
       .entry_i     (entry_s0),
       .cc_len_i    (cc_len_q),
       .rate_i      (rate_shadow_i),
+      .lead_i      (regs_i.lead),
+      .arm_lead_i  (regs_i.commit_lead),
       .err_vld_o   (chk_err_vld),
       .err_code_o  (chk_err_code),
       .err_ch_o    (chk_err_ch),

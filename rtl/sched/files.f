@@ -8,5 +8,6 @@ rtl/sched/km_sch_launch.sv
 rtl/sched/km_sch_proj.sv
 rtl/sched/km_sch_preempt.sv
 rtl/sched/km_sch_cmt.sv
+rtl/sched/km_sch_late.sv
 rtl/sched/km_tt_sched.sv
 rtl/sched/km_rc_shaper.sv

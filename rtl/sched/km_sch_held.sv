@@ -13,10 +13,10 @@ module km_sch_held
     output logic [$clog2(HELD_N+1)-1:0] cnt_o,
     output logic head_vld_o,
     output km_sch_pkg::held_t head_o,
-    // earliest TT entry per guard kind, one cycle behind the list; PCFs guard nothing
-    output logic g_res_vld_o,  // reservation guard: TT RESERVE
+    // earliest free-by time per guard kind, one cycle behind the list; PCFs guard nothing
+    output logic g_res_vld_o,  // reservation guard: next TT RESERVE
     output km_sch_pkg::tcmp_t g_res_t_o,
-    output logic g_pre_vld_o,  // preemption: TT PREEMPT
+    output logic g_pre_vld_o,  // preemption: next TT PREEMPT
     output km_sch_pkg::tcmp_t g_pre_t_o,
     output logic g_all_vld_o,  // any TT: guard of a restarting frame [T8]
     output km_sch_pkg::tcmp_t g_all_t_o,
@@ -105,7 +105,8 @@ module km_sch_held
   tcmp_t g_pre_t_q;
   tcmp_t g_all_t_q;
 
-  // The list is sorted, so the first entry of a kind is the earliest of that kind.
+  // The list is sorted and free-by times rise along a table, so the first TT entry's is the
+  // earliest; at a commit the old bank's entries are due and leave before the new cycle.
   always_comb begin
     g_res_vld = 1'b0;
     g_pre_vld = 1'b0;
@@ -118,13 +119,13 @@ module km_sch_held
         g_all_vld = 1'b1;
         g_all_t   = ent_q[i].t;
       end
-      if (vld_q[i] && held_guards(ent_q[i])) begin
+      if (vld_q[i] && !ent_q[i].is_pcf && ent_q[i].res.vld) begin
         g_res_vld = 1'b1;
-        g_res_t   = ent_q[i].t;
+        g_res_t   = ent_q[i].res.t;
       end
-      if (vld_q[i] && !ent_q[i].is_pcf && ent_q[i].mode == KM_TTM_PREEMPT) begin
+      if (vld_q[i] && !ent_q[i].is_pcf && ent_q[i].pre.vld) begin
         g_pre_vld = 1'b1;
-        g_pre_t   = ent_q[i].t;
+        g_pre_t   = ent_q[i].pre.t;
       end
     end
   end

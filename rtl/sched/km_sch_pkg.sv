@@ -23,6 +23,9 @@ package km_sch_pkg;
   localparam logic [NUM_RATE-1:0][LAT_W-1:0] ABORT_TAIL_NS = {
     LAT_W'(2896 + 640), LAT_W'(304 + 64), LAT_W'(45 + 7)
   };
+  // Launch-error bound in silicon (spec, launch): a TT frame starting later than dispatch + this
+  // is counted late. 100M, 1G, 10G.
+  localparam logic [NUM_RATE-1:0][LAT_W-1:0] LAUNCH_BOUND_NS = {LAT_W'(48), LAT_W'(24), LAT_W'(16)};
   // Abort trigger margins: on the trigger itself, and for the restart of the stream (discard).
   localparam int ABORT_EARLY_NS = 16;
   localparam int STREAM_LAT_NS = 16;
@@ -36,6 +39,8 @@ package km_sch_pkg;
   // A held frame: a staged TT frame (head, len, vl) or a PCF slot (fields)
   typedef struct packed {
     tcmp_t          t;       // dispatch time, start of frame at the PHY
+    guard_t         res;     // TT: free-by times of the next RESERVE and PREEMPT entry
+    guard_t         pre;
     logic           is_pcf;
     km_ttmode_e     mode;    // TT entries only
     km_cell_t       head;

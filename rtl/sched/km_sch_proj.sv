@@ -7,58 +7,58 @@ module km_sch_proj
 #(
     parameter int HELD_N = 4
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  km_rate_e                           rate_i,
-    input  km_rate_e                           held_rate_i,        // the held head's own rate
-    input  tcmp_t                              now_i,
-    input  logic       [   NUM_RATE-1:0][15:0] path_lat_i,
-    input  logic       [FIFO_FILL_W-1:0]       fill_i,
-    input  km_qhead_t  [  NUM_LOWER-1:0]       qhead_i,
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  km_rate_e                          rate_i,
+    input  km_rate_e                          held_rate_i,     // the held head's own rate
+    input  tcmp_t                             now_i,
+    input  logic      [   NUM_RATE-1:0][15:0] path_lat_i,
+    input  logic      [FIFO_FILL_W-1:0]       fill_i,
+    input  km_qhead_t [  NUM_LOWER-1:0]       qhead_i,
     // held list head and summaries, the pending pop, the walk's next entry
-    input  logic                               held_vld_i,
-    input  logic                               held_pcf_i,
-    input  tcmp_t                              held_t_i,
-    input  km_len_t                            held_len_i,
-    input  guard_t                             held_res_i,
-    input  guard_t                             held_pre_i,
-    input  guard_t                             held_all_i,
-    input  logic       [       HELD_N:0]       held_pcf_vld_i,     // held PCFs and the next IN
-    input  tcmp_t      [       HELD_N:0]       held_pcf_t_i,
-    input  logic                               pend_vld_i,
-    input  tcmp_t                              pend_t_i,
-    input  km_ttmode_e                         pend_mode_i,
-    input  logic                               ent_vld_i,
-    input  tcmp_t                              ent_t_i,
-    input  km_ttmode_e                         ent_mode_i,
-    input  logic       [  NUM_LOWER-1:0]       restart_i,          // aborted before [T8]
-    input  guard_t                             commit_i,           // armed commit boundary
+    input  logic                              held_vld_i,
+    input  logic                              held_pcf_i,
+    input  tcmp_t                             held_t_i,
+    input  km_len_t                           held_len_i,
+    input  guard_t                            held_res_i,
+    input  guard_t                            held_pre_i,
+    input  guard_t                            held_all_i,
+    input  logic      [       HELD_N:0]       held_pcf_vld_i,  // held PCFs and the next IN
+    input  tcmp_t     [       HELD_N:0]       held_pcf_t_i,
+    input  logic                              pend_vld_i,
+    input  tcmp_t                             pend_t_i,
+    input  guard_t                            pend_res_i,      // its free-by times
+    input  guard_t                            pend_pre_i,
+    input  logic                              ent_vld_i,
+    input  tcmp_t                             ent_t_i,
+    input  guard_t                            ent_res_i,       // kept between entries
+    input  guard_t                            ent_pre_i,
+    input  logic      [  NUM_LOWER-1:0]       restart_i,       // aborted before [T8]
+    input  guard_t                            commit_i,        // armed commit boundary
     // frame starts and aborts move line_free
-    input  logic                               held_start_i,
-    input  logic                               lower_start_i,
-    input  logic       [    LOWER_W-1:0]       pick_i,
-    input  logic                               abort_i,
-    input  tcmp_t                              abort_free_t_i,
-    output tcmp_t                              line_now_o,
-    output tcmp_t                              proj_start_o,
-    output guard_t                             guard_res_o,
-    output guard_t                             guard_pre_o,
-    output guard_t                             guard_all_o,
-    output logic                               rate_chg_o,
-    output logic       [  NUM_LOWER-1:0]       stable_o,
-    output tcmp_t      [  NUM_LOWER-1:0]       end_o,
-    output tcmp_t      [  NUM_LOWER-1:0]       end_pad_o,          // with the lane pad
-    output logic       [  NUM_LOWER-1:0]       fit_o,
-    output logic       [  NUM_LOWER-1:0]       commit_fit_o,
-    output logic       [  NUM_LOWER-1:0]       preempt_fit_o,
+    input  logic                              held_start_i,
+    input  logic                              lower_start_i,
+    input  logic      [    LOWER_W-1:0]       pick_i,
+    input  logic                              abort_i,
+    input  tcmp_t                             abort_free_t_i,
+    output tcmp_t                             line_now_o,
+    output tcmp_t                             proj_start_o,
+    output guard_t                            guard_res_o,
+    output guard_t                            guard_pre_o,
+    output guard_t                            guard_all_o,
+    output logic                              rate_chg_o,
+    output logic      [  NUM_LOWER-1:0]       stable_o,
+    output tcmp_t     [  NUM_LOWER-1:0]       end_o,
+    output tcmp_t     [  NUM_LOWER-1:0]       end_pad_o,       // with the lane pad
+    output logic      [  NUM_LOWER-1:0]       fit_o,
+    output logic      [  NUM_LOWER-1:0]       commit_fit_o,
+    output logic      [  NUM_LOWER-1:0]       preempt_fit_o,
     // held head
-    output logic                               held_late_o,
-    output logic                               held_blocked_o,     // earlier TT not yet held
-    output logic                               held_after_held_o,  // waits behind TT or PCF
-    output logic                               held_due_o,
-    output logic                               held_nofit_o,       // no minimum frame fits
-    output tcmp_t                              pcf_launch_o,       // max(dispatch, line free)
-    output logic       [ PCF_WAIT_W-1:0]       pcf_wait_o          // launch - dispatch
+    output logic                              held_blocked_o,  // earlier TT not yet held
+    output logic                              held_due_o,
+    output logic                              held_nofit_o,    // no minimum frame fits
+    output tcmp_t                             pcf_launch_o,    // max(dispatch, line free)
+    output logic      [ PCF_WAIT_W-1:0]       pcf_wait_o       // launch - dispatch
 );
 
   localparam int STAB_W = 3;
@@ -76,8 +76,8 @@ module km_sch_proj
   localparam logic [NUM_RATE-1:0][LAT_W-1:0] MIN_DUR_NS = {LAT_W'(6720), LAT_W'(672), LAT_W'(68)};
 
   // ---------------------------------------------------------------- guards
-  // Earliest dispatch per guard kind over the held list, the pending pop and the walk's next
-  // entry, as two registered minimum steps.
+  // Earliest free-by time per guard kind (any: earliest dispatch) over the held list, the
+  // pending pop and the walk's entry, as two registered minimum steps.
   guard_t gres_s1_q;
   guard_t gpre_s1_q;
   guard_t gall_s1_q;
@@ -94,11 +94,11 @@ module km_sch_proj
       gpre_q    <= '0;
       gall_q    <= '0;
     end else begin
-      gres_s1_q <= guard_min(held_res_i, '{pend_vld_i && pend_mode_i == KM_TTM_RESERVE, pend_t_i});
-      gpre_s1_q <= guard_min(held_pre_i, '{pend_vld_i && pend_mode_i == KM_TTM_PREEMPT, pend_t_i});
+      gres_s1_q <= guard_min(held_res_i, '{pend_vld_i && pend_res_i.vld, pend_res_i.t});
+      gpre_s1_q <= guard_min(held_pre_i, '{pend_vld_i && pend_pre_i.vld, pend_pre_i.t});
       gall_s1_q <= guard_min(held_all_i, '{pend_vld_i, pend_t_i});
-      gres_q    <= guard_min(gres_s1_q, '{ent_vld_i && ent_mode_i == KM_TTM_RESERVE, ent_t_i});
-      gpre_q    <= guard_min(gpre_s1_q, '{ent_vld_i && ent_mode_i == KM_TTM_PREEMPT, ent_t_i});
+      gres_q    <= guard_min(gres_s1_q, ent_res_i);
+      gpre_q    <= guard_min(gpre_s1_q, ent_pre_i);
       gall_q    <= guard_min(gall_s1_q, '{ent_vld_i, ent_t_i});
     end
   end
@@ -362,11 +362,7 @@ module km_sch_proj
   // proj_start + margin reaches its dispatch; a guarded one may also go once not even a minimum
   // frame fits before it, since the line is closed to lower frames from then on.
   tcmp_t h_start_q;
-  logic  h_late_q;
   logic  h_blk_q;
-  logic  last_held_vld_q;  // a held frame may still be on the line
-  tcmp_t last_held_end_q;
-  logic  h_after_held_q;
   tcmp_t line_due_q;
   tcmp_t min_end_q;
   logic  h_due_q;
@@ -374,27 +370,15 @@ module km_sch_proj
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      h_start_q       <= '0;
-      held_end_q      <= '0;
-      h_late_q        <= 1'b0;
-      h_blk_q         <= 1'b0;
-      last_held_vld_q <= 1'b0;
-      last_held_end_q <= '0;
-      h_after_held_q  <= 1'b0;
-      line_due_q      <= '0;
-      min_end_q       <= '0;
-      h_due_q         <= 1'b0;
-      h_nofit_q       <= 1'b0;
+      h_start_q  <= '0;
+      held_end_q <= '0;
+      h_blk_q    <= 1'b0;
+      line_due_q <= '0;
+      min_end_q  <= '0;
+      h_due_q    <= 1'b0;
+      h_nofit_q  <= 1'b0;
     end else begin
-      if (held_start_i) begin
-        last_held_vld_q <= 1'b1;
-        last_held_end_q <= held_end_sel;
-      end else if (t_ge(now_i, last_held_end_q)) begin
-        last_held_vld_q <= 1'b0;
-      end
-      h_after_held_q <= last_held_vld_q && !t_ge(held_t_i, last_held_end_q);
       h_start_q <= t_ge(proj_start_q, held_t_i) ? proj_start_q : held_t_i;
-      h_late_q <= !t_ge(held_t_i, proj_start_q);
       held_end_q <= h_start_q + tcmp_t'(dur[NUM_LOWER]);
       // an earlier or equal TT entry not yet held must go first [T4]
       h_blk_q <= (ent_vld_i && t_ge(held_t_i, ent_t_i)) || (pend_vld_i && t_ge(held_t_i, pend_t_i));
@@ -443,13 +427,11 @@ module km_sch_proj
     end
   end
 
-  assign pcf_launch_o      = pcf_launch_d_q;
-  assign pcf_wait_o        = pcf_wait_d_q;
+  assign pcf_launch_o   = pcf_launch_d_q;
+  assign pcf_wait_o     = pcf_wait_d_q;
 
-  assign held_late_o       = h_late_q;
-  assign held_blocked_o    = h_blk_q;
-  assign held_after_held_o = h_after_held_q;
-  assign held_due_o        = h_due_q;
-  assign held_nofit_o      = h_nofit_q;
+  assign held_blocked_o = h_blk_q;
+  assign held_due_o     = h_due_q;
+  assign held_nofit_o   = h_nofit_q;
 
 endmodule

@@ -43,7 +43,7 @@ module km_tt_sched
     output logic                                           sch_txm_abort_o,
     input  logic                                           txm_sch_paused_i,
     input  logic                                           txm_all_done_vld_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // start time and length are for the buffer and stats
+    /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // PHY interface
@@ -102,6 +102,9 @@ module km_tt_sched
   km_ttmode_e ent_mode;
   logic       ent_bank;
   logic       ent_take;
+  guard_t     ent_res;
+  guard_t     ent_pre;
+  logic       ent_grd_chg;
 
   km_sch_walk #(
       .CH(CH)
@@ -119,7 +122,10 @@ module km_tt_sched
       .ent_t_o        (ent_t),
       .ent_vl_o       (ent_vl),
       .ent_mode_o     (ent_mode),
-      .ent_bank_o     (ent_bank)
+      .ent_bank_o     (ent_bank),
+      .ent_res_o      (ent_res),
+      .ent_pre_o      (ent_pre),
+      .grd_chg_o      (ent_grd_chg)
   );
 
   // ---------------------------------------------------------------- staging
@@ -128,6 +134,8 @@ module km_tt_sched
   pop_state_e                  pop_state_q;
   tcmp_t                       pend_t_q;
   km_ttmode_e                  pend_mode_q;
+  guard_t                      pend_res_q;
+  guard_t                      pend_pre_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
   logic                        stage_nb;  // the walk's entry is of the armed bank
@@ -166,6 +174,8 @@ module km_tt_sched
       pop_state_q <= POP_IDLE;
       pend_t_q    <= '0;
       pend_mode_q <= KM_TTM_RESERVE;
+      pend_res_q  <= '0;
+      pend_pre_q  <= '0;
       pend_vl_q   <= '0;
       pend_nb_q   <= 1'b0;
     end else begin
@@ -177,6 +187,8 @@ module km_tt_sched
             pop_state_q <= POP_REQ;
             pend_t_q    <= ent_t;
             pend_mode_q <= ent_mode;
+            pend_res_q  <= ent_res;
+            pend_pre_q  <= ent_pre;
             pend_vl_q   <= ent_vl;
             pend_nb_q   <= stage_nb;
           end
@@ -214,6 +226,8 @@ module km_tt_sched
       if (pop_done) begin
         ins_q <= '{
             t: pend_t_q,
+            res: pend_res_q,
+            pre: pend_pre_q,
             is_pcf: 1'b0,
             mode: pend_mode_q,
             head: buf_sch_ttpop_rsp_i.head,
@@ -225,6 +239,8 @@ module km_tt_sched
       end else if (slot_fire) begin
         ins_q <= '{
             t: sync_sch_slot_i.dispatch_ns[TCMP_W-1:0],
+            res: '0,
+            pre: '0,
             is_pcf: 1'b1,
             mode: KM_TTM_SHUFFLE,  // not guarded; leaves late with its wait in tc
             head: '0,
@@ -323,9 +339,7 @@ module km_tt_sched
   logic   [ NUM_LOWER-1:0] commit_fit;
   logic   [ NUM_LOWER-1:0] preempt_fit;
   logic   [ NUM_LOWER-1:0] restart;  // aborted: restarts under reservation [T8]
-  logic                    held_late;
   logic                    held_blocked;
-  logic                    held_after_held;
   logic                    held_due;
   logic                    held_nofit;
   tcmp_t                   line_tail;
@@ -335,55 +349,55 @@ module km_tt_sched
   km_sch_proj #(
       .HELD_N(HELD_N)
   ) u_proj (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rate_i           (rate),
-      .held_rate_i      (held_rate),
-      .now_i            (now),
-      .path_lat_i       (host_all_regs_i.path_lat),
-      .fill_i           (phy_sch_fill_i),
-      .qhead_i          (buf_sch_qhead_i),
-      .held_vld_i       (held_vld),
-      .held_pcf_i       (held.is_pcf),
-      .held_t_i         (held.t),
-      .held_len_i       (held.len),
-      .held_res_i       (held_res),
-      .held_pre_i       (held_pre),
-      .held_all_i       (held_all),
-      .held_pcf_vld_i   (guard_pcf_vld),
-      .held_pcf_t_i     (guard_pcf_t),
-      .pend_vld_i       (pend_vld),
-      .pend_t_i         (pend_t_q),
-      .pend_mode_i      (pend_mode_q),
-      .ent_vld_i        (ent_vld),
-      .ent_t_i          (ent_t),
-      .ent_mode_i       (ent_mode),
-      .restart_i        (restart),
-      .commit_i         (commit_bnd),
-      .held_start_i     (go_held),
-      .lower_start_i    (go_lower),
-      .pick_i           (pick),
-      .abort_i          (abort_go),
-      .abort_free_t_i   (line_tail),
-      .line_now_o       (line_now),
-      .proj_start_o     (proj_start),
-      .guard_res_o      (guard_res),
-      .guard_pre_o      (guard_pre),
-      .guard_all_o      (guard_all),
-      .rate_chg_o       (rate_chg),
-      .stable_o         (cand_stable),
-      .end_o            (end_t),
-      .end_pad_o        (end_pad_t),
-      .fit_o            (fit),
-      .commit_fit_o     (commit_fit),
-      .preempt_fit_o    (preempt_fit),
-      .held_late_o      (held_late),
-      .held_blocked_o   (held_blocked),
-      .held_after_held_o(held_after_held),
-      .held_due_o       (held_due),
-      .held_nofit_o     (held_nofit),
-      .pcf_launch_o     (pcf_launch),
-      .pcf_wait_o       (pcf_wait)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rate_i        (rate),
+      .held_rate_i   (held_rate),
+      .now_i         (now),
+      .path_lat_i    (host_all_regs_i.path_lat),
+      .fill_i        (phy_sch_fill_i),
+      .qhead_i       (buf_sch_qhead_i),
+      .held_vld_i    (held_vld),
+      .held_pcf_i    (held.is_pcf),
+      .held_t_i      (held.t),
+      .held_len_i    (held.len),
+      .held_res_i    (held_res),
+      .held_pre_i    (held_pre),
+      .held_all_i    (held_all),
+      .held_pcf_vld_i(guard_pcf_vld),
+      .held_pcf_t_i  (guard_pcf_t),
+      .pend_vld_i    (pend_vld),
+      .pend_t_i      (pend_t_q),
+      .pend_res_i    (pend_res_q),
+      .pend_pre_i    (pend_pre_q),
+      .ent_vld_i     (ent_vld),
+      .ent_t_i       (ent_t),
+      .ent_res_i     (ent_res),
+      .ent_pre_i     (ent_pre),
+      .restart_i     (restart),
+      .commit_i      (commit_bnd),
+      .held_start_i  (go_held),
+      .lower_start_i (go_lower),
+      .pick_i        (pick),
+      .abort_i       (abort_go),
+      .abort_free_t_i(line_tail),
+      .line_now_o    (line_now),
+      .proj_start_o  (proj_start),
+      .guard_res_o   (guard_res),
+      .guard_pre_o   (guard_pre),
+      .guard_all_o   (guard_all),
+      .rate_chg_o    (rate_chg),
+      .stable_o      (cand_stable),
+      .end_o         (end_t),
+      .end_pad_o     (end_pad_t),
+      .fit_o         (fit),
+      .commit_fit_o  (commit_fit),
+      .preempt_fit_o (preempt_fit),
+      .held_blocked_o(held_blocked),
+      .held_due_o    (held_due),
+      .held_nofit_o  (held_nofit),
+      .pcf_launch_o  (pcf_launch),
+      .pcf_wait_o    (pcf_wait)
   );
 
   // ---------------------------------------------------------------- settle
@@ -396,7 +410,7 @@ module km_tt_sched
   logic              armed_d_q;
 
   assign dirty = ins_vld_q || go_held || go_lower || go_drop || ent_take || pop_done ||
-                 (ent_vld != ent_vld_d_q) || rate_chg || abort_go || next_in_chg ||
+                 (ent_vld != ent_vld_d_q) || ent_grd_chg || rate_chg || abort_go || next_in_chg ||
                  (host_all_bank_i.armed != armed_d_q);
   assign settled = (dirty_q == '0) && !ins_vld_q && !ent_take && !pop_done;
 
@@ -531,7 +545,6 @@ module km_tt_sched
   logic       frame_end;
   logic       lower_sop;
   logic       evt_hol_drop_q;
-  logic       evt_tt_late_q;
 
   assign pcf_start         = go_held && held.is_pcf;
   assign sch_buf_cmd_vld_o = cmd_vld_q;
@@ -546,11 +559,8 @@ module km_tt_sched
       frame_hold_q   <= 1'b0;
       frame_lower_q  <= 1'b0;
       evt_hol_drop_q <= 1'b0;
-      evt_tt_late_q  <= 1'b0;
     end else begin
       evt_hol_drop_q <= go_drop;
-      // late behind a TT or PCF frame; behind a lower frame it is SHUFFLE by design
-      evt_tt_late_q  <= go_held && !held.is_pcf && held_late && held_after_held;
       case (tx_state_q)
         TX_IDLE: begin
           if (go_held || go_drop || go_lower) begin
@@ -688,12 +698,29 @@ module km_tt_sched
 
   assign sch_sync_line_free_o = lf_q;
 
-  // ---------------------------------------------------------------- events
+  // ---------------------------------------------------------------- lateness and events
+  logic evt_tt_late;
+  logic evt_shuffle_late;
+
+  km_sch_late u_late (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_i        (go_held && !held.is_pcf),
+      .push_t_i      (held.t),
+      .push_mode_i   (held.mode),
+      .push_rate_i   (held_rate),
+      .done_vld_i    (txm_all_done_vld_i && txm_all_done_i.src == KM_SRC_TT),
+      .done_start_i  (txm_all_done_i.start_ns[TCMP_W-1:0]),
+      .tt_late_o     (evt_tt_late),
+      .shuffle_late_o(evt_shuffle_late)
+  );
+
   always_comb begin
-    sch_sta_evt_o          = '0;
-    sch_sta_evt_o.hol_drop = evt_hol_drop_q;
-    sch_sta_evt_o.tt_empty = evt_tt_empty_q;
-    sch_sta_evt_o.tt_late  = evt_tt_late_q;
+    sch_sta_evt_o              = '0;
+    sch_sta_evt_o.hol_drop     = evt_hol_drop_q;
+    sch_sta_evt_o.tt_empty     = evt_tt_empty_q;
+    sch_sta_evt_o.tt_late      = evt_tt_late;
+    sch_sta_evt_o.shuffle_late = evt_shuffle_late;
   end
 
 endmodule

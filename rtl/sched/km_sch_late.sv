@@ -1,0 +1,67 @@
+// Lateness of TT frames from the MAC's start of frame: every TT frame sent is queued with its
+// dispatch time + launch bound, and compared at its done, whatever went in front of it.
+module km_sch_late
+  import km_pkg::*;
+  import km_sch_pkg::*;
+(
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       push_i,         // a TT frame leaves for the MAC
+    input  tcmp_t      push_t_i,       // its dispatch time
+    input  km_ttmode_e push_mode_i,
+    input  km_rate_e   push_rate_i,
+    input  logic       done_vld_i,     // done of a TT frame, in send order
+    input  tcmp_t      done_start_i,   // its start of frame at the PHY interface
+    output logic       tt_late_o,      // RESERVE or PREEMPT past its bound
+    output logic       shuffle_late_o
+);
+
+  // TT frames between the decision and the MAC's done: one streaming, two MAC records, one more
+  localparam int DEPTH = 4;
+  localparam int PTR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    tcmp_t deadline;  // dispatch + launch bound
+    logic  shuffle;
+  } late_ent_t;
+
+  late_ent_t [DEPTH-1:0] ent_q;
+  logic      [PTR_W-1:0] wr_q;
+  logic      [PTR_W-1:0] rd_q;
+  logic      [  PTR_W:0] cnt_q;
+  late_ent_t             head;
+  logic                  late;
+
+  assign head = ent_q[rd_q];
+  assign late = !t_ge(head.deadline, done_start_i);
+
+  always_ff @(posedge clk) begin
+    if (push_i) begin
+      ent_q[wr_q] <= '{
+          deadline: push_t_i + tcmp_t'(LAUNCH_BOUND_NS[push_rate_i]),
+          shuffle: push_mode_i == KM_TTM_SHUFFLE
+      };
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_q           <= '0;
+      rd_q           <= '0;
+      cnt_q          <= '0;
+      tt_late_o      <= 1'b0;
+      shuffle_late_o <= 1'b0;
+    end else begin
+      if (push_i) begin
+        wr_q <= wr_q + PTR_W'(1);
+      end
+      if (done_vld_i) begin
+        rd_q <= rd_q + PTR_W'(1);
+      end
+      cnt_q          <= cnt_q + (PTR_W + 1)'(push_i) - (PTR_W + 1)'(done_vld_i);
+      tt_late_o      <= done_vld_i && late && !head.shuffle;
+      shuffle_late_o <= done_vld_i && late && head.shuffle;
+    end
+  end
+
+endmodule
