@@ -36,7 +36,7 @@ module km_host_ctl
 
   localparam logic [3:0] SEL_WORD = 4'hF;
   localparam int VL_WORD_LOG2 = $clog2(VL_WORDS);
-  localparam int DISP_WORDS = 2 * NUM_SCHED;
+  localparam int DISP_WORDS = 4 * NUM_SCHED;  // four words per dispatch entry
   localparam int ACC_ENTRY_WORDS = 4;
   localparam int ACC_WORDS = ACC_ENTRY_WORDS * NUM_ACC;
   localparam int ACC_UNUSED_WORD = 3;  // word 3 of an acceptance entry has no field

@@ -23,13 +23,15 @@ module km_rc_shaper
     output km_txdesc_t   shp_buf_rel_o,
     output logic         shp_buf_rel_drop_o
 );
-  // Slots of two cycles: even cycles read the swept VL and write back the previous sweep step,
-  // odd cycles read an arriving descriptor's VL and write back the previous enqueue. Writes
-  // that a read could not see yet are forwarded at the data stage.
+  // Slots of two cycles: even cycles read the swept VL, odd cycles an arriving descriptor's VL.
+  // RAM outputs are registered (D1) before the data stage (D2); writes that a read could not
+  // see yet are forwarded at D2. Sweep writes land on odd cycles, enqueue writes on even.
   //
-  //   cycle    2k        2k+1              2k+2
-  //   sweep v  R state   D decide, R link  W state, pace, push release
-  //   enq u              R state, depth    D merge, full?    (2k+3) W state, link, push drop
+  //   cycle    2k        2k+1                2k+2                 2k+3        2k+4
+  //   sweep v  R state   D1 register, step?  D2 decide, R link    W state,
+  //                                                               pace, release
+  //   enq u              R state, depth      D1 register          D2 merge,   W state, link,
+  //                                                               full?       drop
   localparam int TW = TCMP_W;
   localparam int CNT_W = 8;  // per-VL queue count, limit rc_depth <= 255
   localparam int BAG_W = 32;
@@ -48,9 +50,8 @@ module km_rc_shaper
   } vlq_t;
 
   typedef struct packed {
-    logic             vld;        // next_elig and bag_tag hold a live pacing state
-    tcmp_t            next_elig;  // previous eligibility + BAG [T3]
-    logic [BAG_W-1:0] bag_tag;    // BAG that next_elig was computed with
+    logic  vld;   // last_elig holds a live pacing state
+    tcmp_t last;  // eligibility of the last release [T3]
   } pace_t;
 
   typedef struct packed {
@@ -115,16 +116,7 @@ module km_rc_shaper
   logic                   pace_ren;
   pace_t                  pace_rdata;
 
-  logic                   bag_en;
-  logic                   bag_we;
-  logic       [   VL_W:0] bag_addr;
-  logic       [BAG_W-1:0] bag_wdata;
   logic       [BAG_W-1:0] bag_rdata;
-
-  logic                   depth_en;
-  logic                   depth_we;
-  logic       [   VL_W:0] depth_addr;
-  logic       [CNT_W-1:0] depth_wdata;
   logic       [CNT_W-1:0] depth_rdata;
 
   logic                   link_wen;
@@ -163,32 +155,6 @@ module km_rc_shaper
       .ren  (pace_ren),
       .raddr(q_raddr),
       .rdata(pace_rdata)
-  );
-
-  // BAG per VL, two banks (bank bit on top); sweep reads on even cycles, table bus on odd.
-  km_ram_1p #(
-      .DEPTH(2 * NUM_VL),
-      .WIDTH(BAG_W)
-  ) u_bag_ram (
-      .clk  (clk),
-      .en   (bag_en),
-      .we   (bag_we),
-      .addr (bag_addr),
-      .wdata(bag_wdata),
-      .rdata(bag_rdata)
-  );
-
-  // rc_depth per VL, two banks, snooped from KM_VLW_SIZE writes on even cycles.
-  km_ram_1p #(
-      .DEPTH(2 * NUM_VL),
-      .WIDTH(CNT_W)
-  ) u_depth_ram (
-      .clk  (clk),
-      .en   (depth_en),
-      .we   (depth_we),
-      .addr (depth_addr),
-      .wdata(depth_wdata),
-      .rdata(depth_rdata)
   );
 
   // Queue links and descriptor fields, indexed by head cell.
@@ -264,35 +230,63 @@ module km_rc_shaper
   end
 
   // ---------------------------------------------------------------- forwarding of queue writes
-  // A read at cycle t sees writes up to t-1; at its data stage (t+1) the writes of cycles t and
-  // t+1 are forwarded, the newer first.
+  // A read at cycle t sees writes up to t-1; at its D2 stage (t+2) the writes of cycles t, t+1
+  // and t+2 are forwarded, the newest first.
   logic            qlast_vld_q;
   logic [VL_W-1:0] qlast_addr_q;
   vlq_t            qlast_data_q;
+  logic            qlast2_vld_q;
+  logic [VL_W-1:0] qlast2_addr_q;
+  vlq_t            qlast2_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qlast_vld_q  <= 1'b0;
-      qlast_addr_q <= '0;
-      qlast_data_q <= '0;
+      qlast_vld_q   <= 1'b0;
+      qlast_addr_q  <= '0;
+      qlast_data_q  <= '0;
+      qlast2_vld_q  <= 1'b0;
+      qlast2_addr_q <= '0;
+      qlast2_data_q <= '0;
     end else begin
-      qlast_vld_q <= q_wen && !init_q;
+      qlast_vld_q  <= q_wen && !init_q;
+      qlast2_vld_q <= qlast_vld_q;
       if (q_wen) begin
         qlast_addr_q <= q_waddr;
         qlast_data_q <= q_wdata;
+      end
+      if (qlast_vld_q) begin
+        qlast2_addr_q <= qlast_addr_q;
+        qlast2_data_q <= qlast_data_q;
       end
     end
   end
 
   function automatic vlq_t q_merge(logic [VL_W-1:0] addr, vlq_t ram, logic now_vld,
                                    logic [VL_W-1:0] now_addr, vlq_t now_data, logic last_vld,
-                                   logic [VL_W-1:0] last_addr, vlq_t last_data);
+                                   logic [VL_W-1:0] last_addr, vlq_t last_data, logic last2_vld,
+                                   logic [VL_W-1:0] last2_addr, vlq_t last2_data);
     if (now_vld && now_addr == addr) begin
       return now_data;
     end else if (last_vld && last_addr == addr) begin
       return last_data;
+    end else if (last2_vld && last2_addr == addr) begin
+      return last2_data;
     end
     return ram;
+  endfunction
+
+  // sign of a - b - c: one carry-save step and one carry chain, wrap-safe like t_ge
+  function automatic logic t_ge_sum(tcmp_t a, tcmp_t b, tcmp_t c);
+    tcmp_t diff;
+    diff = a - b - c;
+    return ~diff[TW-1];
+  endfunction
+
+  // sign of a + b - c
+  function automatic logic t_ge_add(tcmp_t a, tcmp_t b, tcmp_t c);
+    tcmp_t diff;
+    diff = a + b - c;
+    return ~diff[TW-1];
   endfunction
 
   // ---------------------------------------------------------------- sweep
@@ -301,27 +295,31 @@ module km_rc_shaper
   tcmp_t                  pass_time_q;
   logic                   sweep_rd;
 
-  logic                   sd_vld_q;  // data stage
+  logic                   s1_vld_q;  // D1: RAM data
+  logic       [ VL_W-1:0] s1_vl_q;
+  logic                   s1_step;
+  logic                   sd_vld_q;  // D2: registered RAM data
   logic       [ VL_W-1:0] sd_vl_q;
+  vlq_t                   sd_ram_q;
+  pace_t                  sd_pace_q;
+  logic       [BAG_W-1:0] sd_bag_q;
   vlq_t                   sd_q;
   logic                   sd_nonempty;
-  logic                   sd_tag_ok;
   logic                   sd_ge_arr;
   logic                   sd_ge_next;
   logic                   sd_next_after_arr;
   logic                   sd_fresh_head;
   logic                   sd_eligible;
   logic                   sd_release;
-  logic                   sd_stall;
   logic                   sd_expire;
-  tcmp_t                  sd_elig;
 
   logic                   sw_rel_q;  // write-back stage
   logic                   sw_expire_q;
   logic       [ VL_W-1:0] sw_vl_q;
   vlq_t                   sw_q_q;
-  tcmp_t                  sw_elig_q;
-  logic       [BAG_W-1:0] sw_bag_q;
+  tcmp_t                  sw_next_q;  // last + BAG
+  tcmp_t                  sw_arr_q;
+  logic                   sw_use_next_q;
   vlq_t                   sw_qnew;
 
   logic                   ew_vld_q;  // enqueue write-back stage (declared early)
@@ -334,6 +332,9 @@ module km_rc_shaper
   km_txdesc_t             ew_desc_q;
 
   assign sweep_rd = !init_q && !phase_odd_q;
+  // The sweep steps on only with an output credit, so the step judged at D2 never stalls: an
+  // enqueue takes a credit only when two are left. Without one the VL is read again.
+  assign s1_step  = s1_vld_q && (credit_q != '0);
 
   // A pass judges eligibility against the time at its start, so one pass releases its
   // eligible VLs in ascending index [T10].
@@ -347,7 +348,7 @@ module km_rc_shaper
         pass_time_q <= now;
         pass_new_q  <= 1'b0;
       end
-      if (sd_vld_q && !sd_stall) begin
+      if (s1_step) begin
         sweep_idx_q <= (sweep_idx_q == VL_LAST) ? '0 : sweep_idx_q + VL_W'(1);
         if (sweep_idx_q == VL_LAST) begin
           pass_new_q <= 1'b1;
@@ -358,12 +359,24 @@ module km_rc_shaper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sd_vld_q <= 1'b0;
-      sd_vl_q  <= '0;
+      s1_vld_q  <= 1'b0;
+      s1_vl_q   <= '0;
+      sd_vld_q  <= 1'b0;
+      sd_vl_q   <= '0;
+      sd_ram_q  <= '0;
+      sd_pace_q <= '0;
+      sd_bag_q  <= '0;
     end else begin
-      sd_vld_q <= sweep_rd;
+      s1_vld_q <= sweep_rd;
       if (sweep_rd) begin
-        sd_vl_q <= sweep_idx_q;
+        s1_vl_q <= sweep_idx_q;
+      end
+      sd_vld_q <= s1_step;
+      if (s1_vld_q) begin
+        sd_vl_q   <= s1_vl_q;
+        sd_ram_q  <= q_rdata;
+        sd_pace_q <= pace_rdata;
+        sd_bag_q  <= bag_rdata;
       end
     end
   end
@@ -371,31 +384,32 @@ module km_rc_shaper
   // The enqueue writing this cycle is the newest write the sweep read missed.
   assign sd_q = q_merge(
       sd_vl_q,
-      q_rdata,
+      sd_ram_q,
       ew_vld_q && !ew_drop_q,
       ew_vl_q,
       ew_qnew_q,
       qlast_vld_q,
       qlast_addr_q,
-      qlast_data_q
+      qlast_data_q,
+      qlast2_vld_q,
+      qlast2_addr_q,
+      qlast2_data_q
   );
   // Its link and descriptor words land this cycle, too late for the read below: such a head
   // waits for the next pass (it arrived after this pass started anyway).
   assign sd_fresh_head = ew_vld_q && !ew_drop_q && ew_was_empty_q && (ew_vl_q == sd_vl_q);
 
+  // Eligible at max(last eligibility + BAG, arrival at head) with the active bank's BAG, so a
+  // BAG changed by a commit applies from the last release on [T3].
   assign sd_nonempty = sd_q.count != '0;
-  assign sd_tag_ok = pace_rdata.vld && (pace_rdata.bag_tag == bag_rdata);
   assign sd_ge_arr = t_ge(pass_time_q, sd_q.head_arr);
-  assign sd_ge_next = t_ge(pass_time_q, pace_rdata.next_elig);
-  assign sd_next_after_arr = t_ge(pace_rdata.next_elig, sd_q.head_arr);
-  // eligible at max(previous eligibility + BAG, arrival at head); a changed BAG restarts [T3]
+  assign sd_ge_next = t_ge_sum(pass_time_q, sd_pace_q.last, tcmp_t'(sd_bag_q));
+  assign sd_next_after_arr = t_ge_add(sd_pace_q.last, tcmp_t'(sd_bag_q), sd_q.head_arr);
   assign sd_eligible = sd_vld_q && sd_nonempty && !sd_fresh_head && sd_ge_arr &&
-                       (!sd_tag_ok || sd_ge_next);
-  assign sd_release = sd_eligible && (credit_q != '0);
-  assign sd_stall = sd_eligible && (credit_q == '0);
+                       (!sd_pace_q.vld || sd_ge_next);
+  assign sd_release = sd_eligible;
   // An idle VL's pacing state expires once passed, before the wrap-safe compare could alias.
-  assign sd_expire = sd_vld_q && !sd_nonempty && pace_rdata.vld && sd_ge_next;
-  assign sd_elig = (sd_tag_ok && sd_next_after_arr) ? pace_rdata.next_elig : sd_q.head_arr;
+  assign sd_expire = sd_vld_q && !sd_nonempty && sd_pace_q.vld && sd_ge_next;
   assign cred_take_sweep = sd_release;
 
   // read the head's link and fields every step: the enable does not wait for the decision
@@ -404,20 +418,22 @@ module km_rc_shaper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_rel_q    <= 1'b0;
-      sw_expire_q <= 1'b0;
-      sw_vl_q     <= '0;
-      sw_q_q      <= '0;
-      sw_elig_q   <= '0;
-      sw_bag_q    <= '0;
+      sw_rel_q      <= 1'b0;
+      sw_expire_q   <= 1'b0;
+      sw_vl_q       <= '0;
+      sw_q_q        <= '0;
+      sw_next_q     <= '0;
+      sw_arr_q      <= '0;
+      sw_use_next_q <= 1'b0;
     end else begin
       sw_rel_q    <= sd_release;
       sw_expire_q <= sd_expire;
       if (sd_vld_q) begin
-        sw_vl_q   <= sd_vl_q;
-        sw_q_q    <= sd_q;
-        sw_elig_q <= sd_elig;
-        sw_bag_q  <= bag_rdata;
+        sw_vl_q       <= sd_vl_q;
+        sw_q_q        <= sd_q;
+        sw_next_q     <= sd_pace_q.last + tcmp_t'(sd_bag_q);
+        sw_arr_q      <= sd_q.head_arr;
+        sw_use_next_q <= sd_pace_q.vld && sd_next_after_arr;
       end
     end
   end
@@ -431,13 +447,17 @@ module km_rc_shaper
   end
 
   // ---------------------------------------------------------------- enqueue
-  logic       enq_fire;
-  logic       ed_vld_q;  // data stage
-  km_txdesc_t ed_desc_q;
-  vlq_t       ed_q;
-  logic       ed_full;
-  logic       ed_empty;
-  vlq_t       ed_qnew;
+  logic                   enq_fire;
+  logic                   e1_vld_q;  // D1: RAM data
+  km_txdesc_t             e1_desc_q;
+  logic                   ed_vld_q;  // D2: registered RAM data
+  km_txdesc_t             ed_desc_q;
+  vlq_t                   ed_ram_q;
+  logic       [CNT_W-1:0] ed_depth_q;
+  vlq_t                   ed_q;
+  logic                   ed_full;
+  logic                   ed_empty;
+  vlq_t                   ed_qnew;
 
   // Even phase means the enqueue read lands on the odd cycle; two credits keep the sweep's.
   assign shp_buf_desc_rdy_o = !init_q && phase_odd_q && (credit_q >= CRED_W'(2));
@@ -446,21 +466,41 @@ module km_rc_shaper
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ed_vld_q  <= 1'b0;
-      ed_desc_q <= '0;
+      e1_vld_q   <= 1'b0;
+      e1_desc_q  <= '0;
+      ed_vld_q   <= 1'b0;
+      ed_desc_q  <= '0;
+      ed_ram_q   <= '0;
+      ed_depth_q <= '0;
     end else begin
-      ed_vld_q <= enq_fire;
+      e1_vld_q <= enq_fire;
       if (enq_fire) begin
-        ed_desc_q <= buf_shp_desc_i;
+        e1_desc_q <= buf_shp_desc_i;
+      end
+      ed_vld_q <= e1_vld_q;
+      if (e1_vld_q) begin
+        ed_desc_q  <= e1_desc_q;
+        ed_ram_q   <= q_rdata;
+        ed_depth_q <= depth_rdata;
       end
     end
   end
 
   // The sweep step writing this cycle is the newest write the enqueue read missed.
   assign ed_q = q_merge(
-      ed_desc_q.vl, q_rdata, sw_rel_q, sw_vl_q, sw_qnew, qlast_vld_q, qlast_addr_q, qlast_data_q
+      ed_desc_q.vl,
+      ed_ram_q,
+      sw_rel_q,
+      sw_vl_q,
+      sw_qnew,
+      qlast_vld_q,
+      qlast_addr_q,
+      qlast_data_q,
+      qlast2_vld_q,
+      qlast2_addr_q,
+      qlast2_data_q
   );
-  assign ed_full = ed_q.count >= depth_rdata;
+  assign ed_full = ed_q.count >= ed_depth_q;
   assign ed_empty = ed_q.count == '0;
   assign cred_give_enq = ed_vld_q && !ed_full;
 
@@ -511,6 +551,7 @@ module km_rc_shaper
       };
 
   // ---------------------------------------------------------------- state RAM ports
+  // Sweep writes are on odd cycles and enqueue writes on even, so they never meet.
   always_comb begin
     q_ren      = sweep_rd || enq_fire;
     q_raddr    = sweep_rd ? sweep_idx_q : buf_shp_desc_i.vl;
@@ -520,7 +561,7 @@ module km_rc_shaper
     q_wdata    = sw_qnew;
     pace_wen   = 1'b0;
     pace_waddr = sw_vl_q;
-    pace_wdata = '{vld: 1'b1, next_elig: sw_elig_q + tcmp_t'(sw_bag_q), bag_tag: sw_bag_q};
+    pace_wdata = '{vld: 1'b1, last: sw_use_next_q ? sw_next_q : sw_arr_q};
     if (init_q) begin
       q_wen      = 1'b1;
       q_waddr    = init_idx_q;
@@ -562,65 +603,23 @@ module km_rc_shaper
     end
   end
 
-  // ---------------------------------------------------------------- table bus
-  // BAG words are owned here (shadow bank); rc_depth is snooped from KM_VLW_SIZE writes.
-  /* verilator lint_off UNUSEDSIGNAL */  // the VL table is not per channel; vld is tb_pend_q
-  km_tbus_req_t            tb_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                    tb_pend_q;
-  logic         [VL_W-1:0] tb_vl;
-  logic                    tb_in_range;
-  logic                    tb_bag;
-  logic                    tb_size;
-  logic                    tb_bag_go;
-  logic                    tb_size_go;
-  logic                    tb_rd_q;
-  logic                    tb_ack_q;
-  logic         [    31:0] tb_rdata_q;
-
-  assign tb_vl = tb_q.addr[3+:VL_W];
-  assign tb_in_range = (tb_q.addr[15:3] >> VL_W) == '0;
-  assign tb_bag = tb_q.tbl == KM_TBL_VL && tb_in_range && tb_q.addr[2:0] == 3'(KM_VLW_BAG);
-  assign tb_size     = tb_q.tbl == KM_TBL_VL && tb_in_range && tb_q.addr[2:0] == 3'(KM_VLW_SIZE)
-                       && tb_q.we;
-  assign tb_bag_go = tb_pend_q && tb_bag && phase_odd_q;
-  assign tb_size_go = tb_pend_q && tb_size && !phase_odd_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_q      <= '0;
-      tb_pend_q <= 1'b0;
-    end else if (host_all_tbus_i.vld) begin
-      tb_q      <= host_all_tbus_i;
-      tb_pend_q <= 1'b1;
-    end else if (tb_bag_go || tb_size_go || (tb_pend_q && !tb_bag && !tb_size)) begin
-      tb_pend_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_rd_q    <= 1'b0;
-      tb_ack_q   <= 1'b0;
-      tb_rdata_q <= '0;
-    end else begin
-      tb_rd_q    <= tb_bag_go;
-      tb_ack_q   <= tb_rd_q;
-      tb_rdata_q <= (tb_rd_q && !tb_q.we) ? bag_rdata : '0;
-    end
-  end
-
-  assign shp_host_tbus_o = '{ack: tb_ack_q, rdata: tb_rdata_q};
-
-  always_comb begin
-    bag_en    = sweep_rd || tb_bag_go;
-    bag_we    = !sweep_rd && tb_q.we;
-    bag_addr  = sweep_rd ? {active, sweep_idx_q} : {!active, tb_vl};
-    bag_wdata = tb_q.wdata;
-    depth_en    = enq_fire || tb_size_go;
-    depth_we    = !enq_fire;
-    depth_addr  = enq_fire ? {active, buf_shp_desc_i.vl} : {!active, tb_vl};
-    depth_wdata = tb_q.wdata[23:16];
-  end
+  // ---------------------------------------------------------------- BAG, rc_depth, table bus
+  km_rcs_tbl #(
+      .BAG_W(BAG_W),
+      .CNT_W(CNT_W)
+  ) u_tbl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .active_i       (active),
+      .phase_odd_i    (phase_odd_q),
+      .host_all_tbus_i(host_all_tbus_i),
+      .shp_host_tbus_o(shp_host_tbus_o),
+      .bag_rd_i       (sweep_rd),
+      .bag_vl_i       (sweep_idx_q),
+      .bag_o          (bag_rdata),
+      .depth_rd_i     (enq_fire),
+      .depth_vl_i     (buf_shp_desc_i.vl),
+      .depth_o        (depth_rdata)
+  );
 
 endmodule

@@ -17,7 +17,6 @@ module km_rc_shaper_chk
     input logic       [2:0] out_used_q,
     input logic       [2:0] credit_q,
     input logic             sd_release,
-    input logic             sd_stall,
     input logic             init_q,
     input logic             phase_odd_q
 );
@@ -52,10 +51,15 @@ module km_rc_shaper_chk
   assert property (@(posedge clk) disable iff (!rst_n) credit_q + out_used_q <= 3'(OUT_DEPTH))
   else $error("km_rc_shaper: credits exceed free entries");
 
-  // Sweep decisions land on odd cycles, and nothing runs before the state is cleared.
+  // Sweep decisions land on even cycles with a credit left, and nothing runs before the state
+  // is cleared.
   a_sweep_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) (sd_release || sd_stall) |-> phase_odd_q)
+  assert property (@(posedge clk) disable iff (!rst_n) sd_release |-> !phase_odd_q)
   else $error("km_rc_shaper: sweep decision out of phase");
+
+  a_sweep_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) sd_release |-> credit_q != '0)
+  else $error("km_rc_shaper: sweep release without a credit");
 
   a_no_work_in_init :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,8 +68,8 @@ module km_rc_shaper_chk
 
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) shp_buf_rel_vld_o && shp_buf_rel_drop_o);
-  c_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) sd_stall);
+  c_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_q == '0);
 
 endmodule
 
@@ -83,7 +87,6 @@ bind km_rc_shaper km_rc_shaper_chk u_chk (
     .out_used_q        (out_used_q),
     .credit_q          (credit_q),
     .sd_release        (sd_release),
-    .sd_stall          (sd_stall),
     .init_q            (init_q),
     .phase_odd_q       (phase_odd_q)
 );

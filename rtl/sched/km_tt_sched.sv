@@ -63,13 +63,6 @@ module km_tt_sched
     POP_WAIT   // waiting for the response
   } pop_state_e;
 
-  typedef enum logic [1:0] {
-    TX_IDLE,    // a frame start may be decided
-    TX_CMD,     // read command to the buffer
-    TX_STREAM,  // buffer beats to the MAC
-    TX_PCF      // PCF beats to the MAC
-  } tx_state_e;
-
   tcmp_t    now;
   km_rate_e rate;
   logic     run_arb;
@@ -80,16 +73,16 @@ module km_tt_sched
   assign run_arb  = host_all_regs_i.en && host_all_regs_i.ch_en[CH];
   assign run_walk = run_arb && time_all_time_i.cc_valid;
 
-  tx_state_e               tx_state_q;
-  logic                    decide;
-  logic                    go_held;
-  logic                    go_drop;
-  logic                    go_lower;
-  logic      [LOWER_W-1:0] pick;
-  logic      [LOWER_W-1:0] drop_pick;
-  logic                    abort_go;  // preempt the lower frame on the line
-  logic                    done_lower;
-  logic      [LOWER_W-1:0] done_idx;
+  logic               decide;
+  logic               tx_idle;  // a frame start may be decided
+  logic               go_held;
+  logic               go_drop;
+  logic               go_lower;
+  logic [LOWER_W-1:0] pick;
+  logic [LOWER_W-1:0] drop_pick;
+  logic               abort_go;  // preempt the lower frame on the line
+  logic               done_lower;
+  logic [LOWER_W-1:0] done_idx;
 
   assign done_lower = txm_all_done_vld_i && txm_all_done_i.src >= KM_SRC_RC0 &&
                       txm_all_done_i.src <= KM_SRC_BE;
@@ -499,7 +492,7 @@ module km_tt_sched
     end
   end
 
-  assign decide   = (tx_state_q == TX_IDLE) && settled;
+  assign decide   = tx_idle && settled;
   assign go_held  = decide && held_ready && held_go;
   assign go_drop  = decide && !go_held && (hol_drop_ok != '0);
   assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0);
@@ -529,126 +522,47 @@ module km_tt_sched
   );
 
   // ---------------------------------------------------------------- frame start and stream
-  km_rd_cmd_t cmd_q;
-  logic       cmd_vld_q;
-  km_rate_e   frame_rate_q;
-  logic       frame_hold_q;
-  logic       frame_lower_q;
-  logic       pcf_start;
+  logic tx_pcf;
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker
-  logic       pcf_busy;
+  logic pcf_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       pcf_vld;
-  logic       pcf_rdy;
-  km_beat_t   pcf_beat;
-  logic       buf_xfer;
-  logic       frame_end;
-  logic       lower_sop;
-  logic       evt_hol_drop_q;
+  logic lower_sop;
+  logic evt_hol_drop_q;
 
-  assign pcf_start         = go_held && held.is_pcf;
-  assign sch_buf_cmd_vld_o = cmd_vld_q;
-  assign sch_buf_cmd_o     = cmd_q;
+  km_sch_tx u_tx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_all_regs_i   (host_all_regs_i),
+      .rate_i            (rate),
+      .go_held_i         (go_held),
+      .go_drop_i         (go_drop),
+      .go_lower_i        (go_lower),
+      .pick_i            (pick),
+      .held_i            (held),
+      .held_rate_i       (held_rate),
+      .pcf_wait_i        (pcf_wait),
+      .idle_o            (tx_idle),
+      .tx_pcf_o          (tx_pcf),
+      .pcf_busy_o        (pcf_busy),
+      .lower_sop_o       (lower_sop),
+      .sch_buf_cmd_vld_o (sch_buf_cmd_vld_o),
+      .buf_sch_cmd_rdy_i (buf_sch_cmd_rdy_i),
+      .sch_buf_cmd_o     (sch_buf_cmd_o),
+      .buf_sch_beat_vld_i(buf_sch_beat_vld_i),
+      .sch_buf_beat_rdy_o(sch_buf_beat_rdy_o),
+      .buf_sch_beat_i    (buf_sch_beat_i),
+      .buf_sch_meta_i    (buf_sch_meta_i),
+      .sch_txm_beat_vld_o(sch_txm_beat_vld_o),
+      .txm_sch_beat_rdy_i(txm_sch_beat_rdy_i),
+      .sch_txm_beat_o    (sch_txm_beat_o),
+      .sch_txm_meta_o    (sch_txm_meta_o)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_state_q     <= TX_IDLE;
-      cmd_q          <= '0;
-      cmd_vld_q      <= 1'b0;
-      frame_rate_q   <= KM_RATE_10G;
-      frame_hold_q   <= 1'b0;
-      frame_lower_q  <= 1'b0;
       evt_hol_drop_q <= 1'b0;
     end else begin
       evt_hol_drop_q <= go_drop;
-      case (tx_state_q)
-        TX_IDLE: begin
-          if (go_held || go_drop || go_lower) begin
-            // rate changes only at frame boundaries; a held frame keeps its bank's rate
-            frame_rate_q  <= go_held ? held_rate : rate;
-            frame_hold_q  <= go_held;
-            frame_lower_q <= go_lower;
-          end
-          if (go_held) begin
-            if (held.is_pcf) begin
-              tx_state_q <= TX_PCF;
-            end else begin
-              cmd_q      <= '{src: KM_SRC_TT, head: held.head, hold: 1'b1, drop: 1'b0};
-              cmd_vld_q  <= 1'b1;
-              tx_state_q <= TX_CMD;
-            end
-          end else if (go_drop || go_lower) begin
-            cmd_q <= '{
-                src: km_src_e'(KM_SRC_RC0 + 3'(pick)),
-                head: '0,
-                hold: 1'b0,
-                drop: go_drop
-            };
-            cmd_vld_q <= 1'b1;
-            tx_state_q <= TX_CMD;
-          end
-        end
-        TX_CMD: begin
-          if (buf_sch_cmd_rdy_i) begin
-            cmd_vld_q  <= 1'b0;
-            tx_state_q <= cmd_q.drop ? TX_IDLE : TX_STREAM;
-          end
-        end
-        TX_STREAM: begin
-          if (frame_end) begin
-            tx_state_q <= TX_IDLE;
-          end
-        end
-        default: begin
-          if (frame_end) begin
-            tx_state_q <= TX_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  km_sch_pcf_tx u_pcf_tx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ct_marker_i  (host_all_regs_i.ct_marker),
-      .pcf_vl_id_i  (host_all_regs_i.pcf_vl_id),
-      .station_mac_i(host_all_regs_i.station_mac),
-      .start_i      (pcf_start),
-      .fields_i     (held.pcf),
-      .wait_i       (pcf_wait),
-      .busy_o       (pcf_busy),
-      .beat_vld_o   (pcf_vld),
-      .beat_rdy_i   (pcf_rdy),
-      .beat_o       (pcf_beat)
-  );
-
-  // An aborted frame's remaining beats still go to the MAC, which discards them up to the eop, so
-  // every frame on the MAC stream is complete from sop to eop.
-  assign pcf_rdy = (tx_state_q == TX_PCF) && txm_sch_beat_rdy_i;
-  assign sch_buf_beat_rdy_o = (tx_state_q == TX_STREAM) && txm_sch_beat_rdy_i;
-  assign buf_xfer = buf_sch_beat_vld_i && sch_buf_beat_rdy_o;
-  assign frame_end = (buf_xfer && buf_sch_beat_i.eop) || (pcf_vld && pcf_rdy && pcf_beat.eop);
-  assign lower_sop = (tx_state_q == TX_STREAM) && frame_lower_q && buf_xfer && buf_sch_beat_i.sop;
-
-  always_comb begin
-    if (tx_state_q == TX_PCF) begin
-      sch_txm_beat_vld_o = pcf_vld;
-      sch_txm_beat_o = pcf_beat;
-      sch_txm_meta_o = '{
-          src: KM_SRC_PCF,
-          head: '0,
-          len: km_len_t'(PCF_LEN),
-          vl: '0,
-          hold: 1'b1,
-          rate: frame_rate_q
-      };
-    end else begin
-      sch_txm_beat_vld_o  = (tx_state_q == TX_STREAM) && buf_sch_beat_vld_i;
-      sch_txm_beat_o      = buf_sch_beat_i;
-      sch_txm_meta_o      = buf_sch_meta_i;
-      sch_txm_meta_o.hold = frame_hold_q;
-      sch_txm_meta_o.rate = frame_rate_q;
     end
   end
 

@@ -340,7 +340,7 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .guard_res          (guard_res),
     .guard_all          (guard_all),
     .pcf_busy           (pcf_busy),
-    .tx_pcf             (tx_state_q == TX_PCF),
+    .tx_pcf             (tx_pcf),
     .rate               (rate),
     .rate_next          (host_sch_rate_next_i),
     .held_rate          (held_rate),
