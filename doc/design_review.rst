@@ -262,3 +262,30 @@ them then). Each held for the plan; the fix is in the design and the specificati
        line time of every PCF before them.
      - tb_pcf_rc_jitter, tb_pcf_tt_order (also the next IN counted before its slot is handed
        over), tb_sm_dispatch, unit_tt_sched, formal_sva_sch_held and ``make formal`` (sch_held)
+   * - G1
+     - C
+     - Guard from the next RESERVE offset only (10G, lead 1.3 µs, 64-byte SHUFFLE frames at
+       0.50 to 0.78 µs, RESERVE at 0.85 µs): a 1,514-byte BE frame ending at 0.844 µs crosses
+       all five SHUFFLE dispatches; they go back to back and the RESERVE frame leaves 330 ns
+       late. Same for PREEMPT (1G: 11.1 µs) and a RESERVE first in the next cycle (100M: 6.1 µs).
+     - Words 2 and 3 are host-computed free-by times
+       ``H[k] = max(off[k], H[k+1] − d[k])`` (``units/sched.rst``); the guards take the
+       earliest over the held list, the pending pop and the walk's entry. The commit check
+       (code 13) proves the chain with minimum frames only, as the VL table follows the
+       dispatch tables in the image (``known_issues.rst``).
+     - tb_tx_resv_hole, tb_tx_resv_mix_10g, tb_tx_resv_mix_1g, tb_tx_resv_mix_100m
+   * - G2
+     - C
+     - The walk holds target-cycle entries from the old bank when the commit arms. Fetched, not
+       staged: already fetched again from the armed bank on arm. Staged: possible when
+       COMMIT_LEAD is not above LEAD (and with LEAD above the cycle length at 100M).
+     - Code 14 also when ``COMMIT_LEAD <= LEAD + 64 ns``: at arming no target-cycle entry is
+       staged, whatever the cycle length.
+     - none yet (a commit with COMMIT_LEAD below LEAD)
+   * - G3
+     - m
+     - The lead rule used the 1,518-byte frame without pad or decision time: LEAD = 123,200 ns
+       passed at 100M though the guard needs 123,692.
+     - Code 14 when ``LEAD <=`` (MAX_FRAME + 8 + 12 + 8 pad) byte times + 12 ns: 1,249 /
+       12,380 / 123,692 ns. MAX_FRAME is the transmit MAC's limit (tag included).
+     - none yet (a commit with LEAD just below the bound)

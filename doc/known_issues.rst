@@ -49,13 +49,16 @@ Not covered by a project test
 Weaknesses
 ----------
 
-* ``km_tt_sched``: guards see only the held list, the pending pop and the walk's next entry, so a
-  RESERVE entry behind an unstaged SHUFFLE or PREEMPT entry is unguarded unless ``lead`` exceeds
-  the longest frame at the port rate; at 100 Mbit/s the longest frame (123 µs) exceeds the
-  16-bit ``lead`` register.
+* ``km_tt_sched``: the free-by times of the dispatch entries are the host's; the commit check
+  proves their chain with minimum frames only (the VL table, with MFS, follows the dispatch
+  tables in the commit image), so a host that computes a TT frame's line time too short can
+  make a RESERVE or PREEMPT frame late. A PCF between a free-by time and its RESERVE entry is
+  not in the chain.
 * ``km_tt_sched``: after an abort the projection is up to about 1 µs pessimistic at 1 Gbit/s and
-  100 Mbit/s, and ``tt_late`` is counted on the projected start, so a frame that left on time can
-  be counted late.
+  100 Mbit/s (``tt_late`` is counted from the MAC's start of frame, so this only costs line
+  time).
+* ``km_tt_sched``: the 100 Mbit/s launch error is derived (±21 ns), not measured at the top
+  level.
 * ``km_tt_sched``: the projection across a port-rate change is not specified; the lane-alignment
   pad makes every guard up to 8 byte times conservative; the abort lead assumes the buffer
   reader's one beat per cycle.

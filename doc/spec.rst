@@ -222,7 +222,8 @@ host frame refused              dropped whole                               VL t
 replica over limit, ring full   dropped for that channel                    port q_drop
 head-of-line timeout            dropped for that channel                    port hol_drop
 empty dispatch slot             nothing sent                                port tt_empty
-TT late (line busy)             sent late                                   port tt_late
+TT late (RESERVE, PREEMPT)      sent late                                   port tt_late
+SHUFFLE late                    sent late                                   port shuffle_late
 TX underrun inside a frame      /E/ or TX_ER, frame ends                    port underrun
 preemption                      /E/ /T/, frame requeued                     port abort
 stats event FIFO overflow       sticky error, interrupt                     status bit

@@ -36,6 +36,8 @@ km_sch_proj    guards, line_now and line_free, projected ends, fits, held head d
 km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks
 km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle per clock
 km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
+km_sch_late    TT frames in flight with dispatch + bound, compared with the MAC's start of frame
+km_sch_tx      frame start and stream: read command, buffer or PCF beats to the MAC with meta
 km_sch_pcf_tx  60-byte PCF from slot fields and registers, tc + wait, eight beats
 km_sch_pkg     held entry type, wrap-safe compare, ordering helpers
 ============== ==================================================================================
@@ -177,9 +179,32 @@ frames back for a few cycles. Held frames are not limited by it.
 
 Launch [T1]. Each held frame pushed gets one entry in the launch queue with its rate; at
 ``dispatch − launch_comp[rate]`` (a PCF: its ``launch``; compensated for the one-cycle step)
-the Gray count of that adapter steps. The queue runs whatever sync does. ``tt_late`` counts a TT frame pushed when its
-projected start is past dispatch behind a TT or PCF frame; behind a lower frame in SHUFFLE mode
-it is late by design and not counted.
+the Gray count of that adapter steps. The queue runs whatever sync does.
+
+Launch compensation and error. The Gray count changes at a core edge in
+``[dispatch − launch_comp, dispatch − launch_comp + 2 ns)`` (the compare sees the time base
+once per 2 ns cycle). A held frame's /S/ then leaves after the third PHY edge following the
+change (``units/phy.rst``): two synchronizer flops and the output register, a spread of one PHY
+cycle ``T`` since the clocks are unrelated. So ``launch_comp`` = mean latency + 1 ns, and the
+error in silicon is ``±(T / 2 + 1 ns)``, synchronizer uncertainty included (a late-resolving
+first flop moves the step to the next edge, inside the spread):
+
+=======  ======  =======================  ===========  ===============  ==================
+rate     T       Gray change to /S/       launch_comp  bound, silicon   simulated (top)
+=======  ======  =======================  ===========  ===============  ==================
+10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          see README
+1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          see README
+100M     40 ns   80 to 120 ns             101 ns       ±21 ns           not measured
+=======  ======  =======================  ===========  ===============  ==================
+
+This assumes static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
+
+Lateness (``km_sch_late``). Every TT frame sent is queued with ``dispatch + bound``; at its done
+the MAC's start of frame (``/S/`` accepted + PATH_LAT) is compared, so a frame late for any
+reason counts, including behind a lower frame whose abort came after its FCS. RESERVE and
+PREEMPT count ``tt_late``, SHUFFLE ``shuffle_late``. ``bound`` = 16, 24, 64 ns (10G, 1G, 100M):
+the launch targets, and at 100M the silicon bound plus one MII cycle of spread in the measured
+start.
 
 Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at the decision and
 ``meta.hold`` set for TT. A TT frame staged from the armed bank takes that bank's rate
@@ -225,9 +250,11 @@ km_rc_shaper
 
 ::
 
-  even cycles   R: VL state, pace, BAG[active]      D: decide, R link+desc   W: state, pace, release
-  odd cycles    R: VL state, depth[active] (enq)    D: merge, full?          W: state, link, desc, drop
-                                   ▲ forwarding of the two writes a read could not see
+  sweep   2k R: VL state, pace, BAG[active]   2k+1 D1: register, step if a credit
+          2k+2 D2: merge, decide, R link+desc   2k+3 W: state, pace, release
+  enqueue 2k+1 R: VL state, depth[active]     2k+2 D1: register
+          2k+3 D2: merge, full?                 2k+4 W: state, link, desc, drop
+                          ▲ forwarding of the three writes a read could not see
 
   buf desc ─► enqueue ─┬─ full: drop ─┐
                        └─ queue ──────┼─► output FIFO (4, credits) ─► buf release / drop
@@ -237,20 +264,23 @@ km_rc_shaper
 RAM         indexed by           contents
 =========== ==================== ===================================================
 VL state    VL (1R1W)            head, tail, count, time the head reached the head
-pace        VL (1R1W)            live bit, previous eligibility + BAG, BAG used
+pace        VL (1R1W)            live bit, eligibility of the last release
 BAG         bank, VL (1P)        KM_VLW_BAG, owned: acked and read back, shadow bank
 depth       bank, VL (1P)        rc_depth snooped from KM_VLW_SIZE writes
 link        cell (1R1W)          next cell of the VL queue
 desc        cell (1R1W)          len, class, mask, priority
 =========== ==================== ===================================================
 
-A head is eligible at ``max(previous eligibility + BAG, arrival at the head)`` [T3], judged
-against the time at the pass start [T10]; a pass visits one VL every two cycles, so the sweep
-period is 2 x NUM_VL cycles (256 ns bench, 4.1 us flight) and a BAG below it paces at one frame
-per pass. Pacing state is not banked; it carries the BAG it was computed with, and a VL whose
-BAG differs restarts (eligible at arrival). An idle VL's state expires once passed, so the
-40-bit compare never aliases. A release or drop needs an output credit; without one the sweep
-stays on the VL. A frame at a full queue (count >= rc_depth; 0 refuses all) is returned at
+A head is eligible at ``max(last eligibility + BAG, arrival at the head)`` [T3], BAG from the
+active bank, judged against the time at the pass start [T10]; a pass visits one VL every two
+cycles, so the sweep period is 2 x NUM_VL cycles (256 ns bench, 4.1 us flight) and a BAG below
+it paces at one frame per pass. Pacing state is not banked, so a BAG changed by a commit
+applies from the last release: BAG 1 ms, a frame at 0, a commit at 0.1 ms to 2 ms, the next
+frame is eligible at 2 ms. An idle VL's state expires once passed, so the 40-bit compare never
+aliases. RAM outputs are registered before any compare; the compares against a sum are one
+three-operand subtraction each. The sweep steps past a VL only while a credit is left (an
+enqueue takes one only when two are), so the decision needs no stall; without a credit it reads
+the VL again. A frame at a full queue (count >= rc_depth; 0 refuses all) is returned at
 once with ``drop``. After reset the VL state is cleared (NUM_VL cycles) before work starts.
 
 Checks
