@@ -38,6 +38,10 @@ Not covered by a project test
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
 * Diagnostic frame and interrupts: no top-level test.
+* Commit code 14 (LEAD against the longest frame at the shadow rate, COMMIT_LEAD against LEAD)
+  and code 13 on each of its rules: no project test yet.
+* The shaper's BAG taken from the last release across a commit that changes it: no project
+  test yet.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
