@@ -10,6 +10,7 @@ rtl/sched/km_sch_preempt.sv
 rtl/sched/km_sch_cmt.sv
 rtl/sched/km_sch_late.sv
 rtl/sched/km_sch_tx.sv
+rtl/sched/km_sch_hol.sv
 rtl/sched/km_tt_sched.sv
 rtl/sched/km_rcs_tbl.sv
 rtl/sched/km_rc_shaper.sv

@@ -420,38 +420,21 @@ module km_tt_sched
   end
 
   // ---------------------------------------------------------------- HOL timeout [T8]
-  logic  [NUM_LOWER-1:0] hol_on_q;
-  tcmp_t [NUM_LOWER-1:0] hol_dl_q;
-  logic  [NUM_LOWER-1:0] hol_exp_q;
-  logic  [NUM_LOWER-1:0] hol_clear;
-  logic                  hol_en;
+  logic [NUM_LOWER-1:0] hol_exp;
 
-  assign hol_en = host_all_regs_i.hol_timeout != '0;
-
-  always_comb begin
-    for (int c = 0; c < NUM_LOWER; c++) begin
-      hol_clear[c] = ((go_lower || go_drop) && pick == LOWER_W'(c)) ||
-                     (done_lower && txm_all_done_i.aborted && done_idx == LOWER_W'(c));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hol_on_q  <= '0;
-      hol_dl_q  <= '0;
-      hol_exp_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_LOWER; c++) begin
-        if (!buf_sch_qhead_i[c].vld || !run_arb || !hol_en || hol_clear[c]) begin
-          hol_on_q[c] <= 1'b0;
-        end else if (!hol_on_q[c]) begin
-          hol_on_q[c] <= 1'b1;
-          hol_dl_q[c] <= now + tcmp_t'(host_all_regs_i.hol_timeout);
-        end
-        hol_exp_q[c] <= hol_on_q[c] && !hol_clear[c] && t_ge(now, hol_dl_q[c]);
-      end
-    end
-  end
+  km_sch_hol u_hol (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_i       (run_arb),
+      .timeout_i   (host_all_regs_i.hol_timeout),
+      .now_i       (now),
+      .qhead_i     (buf_sch_qhead_i),
+      .start_i     (go_lower || go_drop),
+      .start_idx_i (pick),
+      .abort_done_i(done_lower && txm_all_done_i.aborted),
+      .abort_idx_i (done_idx),
+      .expired_o   (hol_exp)
+  );
 
   // ---------------------------------------------------------------- decision
   logic                 launch_room;
@@ -469,9 +452,9 @@ module km_tt_sched
   always_comb begin
     for (int c = 0; c < NUM_LOWER; c++) begin
       lower_ok[c] = run_arb && buf_sch_qhead_i[c].vld && cand_stable[c] && fit[c] &&
-                    commit_fit[c] && preempt_fit[c] && !hol_exp_q[c] &&
+                    commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
                     !(c == BE_IDX && txm_sch_paused_i);
-      hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp_q[c];
+      hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp[c];
     end
   end
 
