@@ -38,6 +38,7 @@ km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle pe
 km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
 km_sch_late    TT frames in flight with dispatch + bound, compared with the MAC's start of frame
 km_sch_tx      frame start and stream: read command, buffer or PCF beats to the MAC with meta
+km_sch_hol     head-of-line timers per lower queue [T8]
 km_sch_pcf_tx  60-byte PCF from slot fields and registers, tc + wait, eight beats
 km_sch_pkg     held entry type, wrap-safe compare, ordering helpers
 ============== ==================================================================================
@@ -192,12 +193,14 @@ first flop moves the step to the next edge, inside the spread):
 =======  ======  =======================  ===========  ===============  ==================
 rate     T       Gray change to /S/       launch_comp  bound, silicon   simulated (top)
 =======  ======  =======================  ===========  ===============  ==================
-10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          see README
-1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          see README
+10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          3.3 ns (16 set)
+1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          4.5 ns (20 set)
 100M     40 ns   80 to 120 ns             101 ns       ±21 ns           not measured
 =======  ======  =======================  ===========  ===============  ==================
 
-This assumes static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
+The simulated figures are the top-level worst cases (README) with the cases' older settings
+of 16 and 20 ns, which shift the window by 1 ns: within ±4.2 and ±5.0 as derived. This assumes
+static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
 
 Lateness (``km_sch_late``). Every TT frame sent is queued with ``dispatch + bound``; at its done
 the MAC's start of frame (``/S/`` accepted + PATH_LAT) is compared, so a frame late for any
@@ -259,6 +262,8 @@ km_rc_shaper
   buf desc ─► enqueue ─┬─ full: drop ─┐
                        └─ queue ──────┼─► output FIFO (4, credits) ─► buf release / drop
   sweep: VL 0, 1, .. NUM_VL−1 ────────┘
+
+``km_rcs_tbl`` holds the BAG and depth RAMs and the table bus.
 
 =========== ==================== ===================================================
 RAM         indexed by           contents
