@@ -266,7 +266,7 @@ module km_host_imgchk
         first_abs_q[nx_kind_s1] <= nx_abs_s1;
       end
     end
-    if (nx_vld_s1 && !nx_kind_s1) begin
+    if (nx_vld_s1 && nx_kind_s1) begin  // after w3, the entry's last word
       prev_entry_q <= nx_entry_s1;
     end
     for (int k = 0; k < NUM_KIND; k++) begin
