@@ -26,7 +26,8 @@ km_tt_sched
 ============== ==================================================================================
 module         does
 ============== ==================================================================================
-km_sch_walk    dispatch RAMs (offset; mode and VL), counts, table bus, the walk one entry ahead
+km_sch_walk    dispatch RAMs (offset; mode, VL, selectors; res_by; pre_by), counts, table bus,
+               the walk one entry ahead
 km_sch_held    held list: sorted insert in one cycle, pop of the head, earliest guard per kind
 km_sch_next_in next IN in the SM role, counted in front of the guards until its slot is held
 km_sch_dur     line time of one frame at a rate: (8 + max(len, 60) + 4 + 12) x byte time
@@ -35,6 +36,9 @@ km_sch_proj    guards, line_now and line_free, projected ends, fits, held head d
 km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks
 km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle per clock
 km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
+km_sch_late    TT frames in flight with dispatch + bound, compared with the MAC's start of frame
+km_sch_tx      frame start and stream: read command, buffer or PCF beats to the MAC with meta
+km_sch_hol     head-of-line timers per lower queue [T8]
 km_sch_pcf_tx  60-byte PCF from slot fields and registers, tc + wait, eight beats
 km_sch_pkg     held entry type, wrap-safe compare, ordering helpers
 ============== ==================================================================================
@@ -43,7 +47,37 @@ Walk. Entries of communication cycle N come from the active bank, or from the sh
 a commit is armed and N is at or after its target; an entry fetched from the wrong bank (the
 commit armed after the fetch) is fetched again. The walk starts with the communication cycle
 after run (``cc_valid``, ``en``, ``ch_en``) rises and stays at most one cycle ahead of time.
-Dispatch time = cycle start + offset, on 40 bits.
+Dispatch time = cycle start + offset, on 40 bits; the free-by times likewise, from the next
+cycle's start for selector 2. RAM outputs are registered before the adds. Between a take and
+the next fetch the walk keeps presenting the last entry's free-by times (a lower bound).
+
+Free-by times. A lower frame that crosses a SHUFFLE or PREEMPT dispatch pushes that TT frame,
+which may push the next, up to a RESERVE. So each entry carries, per guarded mode, the time by
+which the line must be free of lower frames for the next entry of that mode (itself included)
+to leave on time. The host computes them backwards over the table:
+
+::
+
+  d[k]   = (max(MFS of k's VL, 64) + 28) byte times at the port rate, rounded up to ns
+           (frame, preamble 8, IFG 12, lane pad 8)
+  H[k]   = off[k]                          k is RESERVE
+           max(off[k], H[k+1] - d[k])      otherwise; after the last entry H[0] + cycle length
+  res_by = H[k] as an offset, res_sel 1 (this cycle) or 2 (next cycle); 0 if no RESERVE
+  pre_by, pre_sel: the same with PREEMPT for RESERVE
+
+H never falls below the entry's offset and rises along the table, so the earliest TT entry not
+yet sent holds the tightest one. Example, 10G, 64-byte SHUFFLE frames (d = 73.6 ns) at 0.50,
+0.57, 0.64, 0.71, 0.78 us and a RESERVE at 0.85 us: H = 0.50 .. 0.78 (each its own offset, as the
+frames already overlap), so no lower frame may end after 0.50 us.
+
+Commit check (``km_host_imgchk``), per channel, on the image words: selectors 0 to 2; selector
+0 on every entry exactly when the table has no entry of that mode; an entry of the mode has
+selector 1 and its own offset; any other has ``off[k] <= H[k] <= max(off[k], H[k+1] - dmin)``
+(the last against ``H[0] +`` cycle length), ``dmin`` the 92-byte time (74, 736, 7360 ns).
+Failing that is code 13. Code 14: a channel with entries whose shadow rate gives ``LEAD <=``
+longest frame (MAX_FRAME + 28 byte times) + 12 ns, that is 1,249 / 12,380 / 123,692 ns at
+10G / 1G / 100M, or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle
+has been staged, and one fetched but not staged is fetched again from the armed bank.
 
 Staging. When ``now + lead >= dispatch`` the entry is staged if ``sync_ok`` (else skipped): one
 TT pop in flight, a hit becomes a held frame, a miss is counted ``tt_empty``. PCF slots enter
@@ -66,9 +100,9 @@ in the held list, not in the PHY).
 
 A lower frame fits when all of these hold:
 
-- ``proj_start + dur + pad <= guard``: the earliest RESERVE dispatch (held, pending or next in
-  the walk); for a frame aborted before, the earliest TT dispatch of any mode [T8];
-- before the earliest PREEMPT dispatch it either ends (with the pad), or can still be cut in time:
+- ``proj_start + dur + pad <= guard``: the earliest RESERVE free-by time (held, pending or the
+  walk's entry); for a frame aborted before, the earliest TT dispatch of any mode [T8];
+- before the earliest PREEMPT free-by time it either ends (with the pad), or can still be cut in time:
   ``proj_start + len x 0.297 + abort tail + 64 ns <= dispatch`` (see preemption);
 - while a commit is armed, ``proj_start + dur <=`` the start of the target communication
   cycle (see commit).
@@ -146,17 +180,42 @@ frames back for a few cycles. Held frames are not limited by it.
 
 Launch [T1]. Each held frame pushed gets one entry in the launch queue with its rate; at
 ``dispatch − launch_comp[rate]`` (a PCF: its ``launch``; compensated for the one-cycle step)
-the Gray count of that adapter steps. The queue runs whatever sync does. ``tt_late`` counts a TT frame pushed when its
-projected start is past dispatch behind a TT or PCF frame; behind a lower frame in SHUFFLE mode
-it is late by design and not counted.
+the Gray count of that adapter steps. The queue runs whatever sync does.
+
+Launch compensation and error. The Gray count changes at a core edge in
+``[dispatch − launch_comp, dispatch − launch_comp + 2 ns)`` (the compare sees the time base
+once per 2 ns cycle). A held frame's /S/ then leaves after the third PHY edge following the
+change (``units/phy.rst``): two synchronizer flops and the output register, a spread of one PHY
+cycle ``T`` since the clocks are unrelated. So ``launch_comp`` = mean latency + 1 ns, and the
+error in silicon is ``±(T / 2 + 1 ns)``, synchronizer uncertainty included (a late-resolving
+first flop moves the step to the next edge, inside the spread):
+
+=======  ======  =======================  ===========  ===============  ==================
+rate     T       Gray change to /S/       launch_comp  bound, silicon   simulated (top)
+=======  ======  =======================  ===========  ===============  ==================
+10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          3.3 ns (16 set)
+1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          4.5 ns (20 set)
+100M     40 ns   80 to 120 ns             101 ns       ±21 ns           not measured
+=======  ======  =======================  ===========  ===============  ==================
+
+The simulated figures are the top-level worst cases (README) with the cases' older settings
+of 16 and 20 ns, which shift the window by 1 ns: within ±4.2 and ±5.0 as derived. This assumes
+static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
+
+Lateness (``km_sch_late``). Every TT frame sent is queued with ``dispatch + bound``; at its done
+the MAC's start of frame (``/S/`` accepted + PATH_LAT) is compared, so a frame late for any
+reason counts, including behind a lower frame whose abort came after its FCS. RESERVE and
+PREEMPT count ``tt_late``, SHUFFLE ``shuffle_late``. ``bound`` = 16, 24, 64 ns (10G, 1G, 100M):
+the launch targets, and at 100M the silicon bound plus one MII cycle of spread in the measured
+start.
 
 Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at the decision and
 ``meta.hold`` set for TT. A TT frame staged from the armed bank takes that bank's rate
 (``host_sch_rate_next_i``) for its tag, launch adapter, line time and margin, so it waits on the
 new adapter while the old one drains [T7]. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
-Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 2e offset, 2e+1 ``{mode[17:16], vl}``,
-TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
+Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
+``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
 acked. The walk has the RAM port first; an access waits at most two cycles.
 
 Settings: ``lead`` must cover pop, insert, 6 settle cycles, the buffer read and the MAC and PHY
@@ -177,9 +236,11 @@ Limits:
 - The projection rounds word and byte times up and adds 48 ns and the lane pad: guards are a
   little conservative, never optimistic. The pad is the worst case (8 byte times); the packer's
   lane is not tracked.
-- The guards see the held list, the pending pop and the walk's next entry only, so a RESERVE
-  entry behind a not yet staged SHUFFLE or PREEMPT entry is unguarded until that entry is
-  staged: ``lead`` must exceed the longest frame at the port rate (12.3 us at 1 Gbit/s).
+- The commit check bounds the free-by chain with minimum frames only: the VL table (MFS) comes
+  after the dispatch tables in the image. A host that computes ``d[k]`` too short passes the
+  check and can make a RESERVE or PREEMPT frame late (counted ``tt_late``).
+- A PCF between a free-by time and its RESERVE entry is not in the chain; it is counted in
+  front of the guard only if it is before the free-by time.
 - The abort lead assumes the buffer reader delivers the aborted frame's rest at about one
   beat per cycle (0.96 measured for the reader); a slower reader makes a PREEMPT frame late.
 - The cut rule idles the line for up to about 0.3 ns per byte of the waiting frame plus the
@@ -192,32 +253,39 @@ km_rc_shaper
 
 ::
 
-  even cycles   R: VL state, pace, BAG[active]      D: decide, R link+desc   W: state, pace, release
-  odd cycles    R: VL state, depth[active] (enq)    D: merge, full?          W: state, link, desc, drop
-                                   ▲ forwarding of the two writes a read could not see
+  sweep   2k R: VL state, pace, BAG[active]   2k+1 D1: register, step if a credit
+          2k+2 D2: merge, decide, R link+desc   2k+3 W: state, pace, release
+  enqueue 2k+1 R: VL state, depth[active]     2k+2 D1: register
+          2k+3 D2: merge, full?                 2k+4 W: state, link, desc, drop
+                          ▲ forwarding of the three writes a read could not see
 
   buf desc ─► enqueue ─┬─ full: drop ─┐
                        └─ queue ──────┼─► output FIFO (4, credits) ─► buf release / drop
   sweep: VL 0, 1, .. NUM_VL−1 ────────┘
 
+``km_rcs_tbl`` holds the BAG and depth RAMs and the table bus.
+
 =========== ==================== ===================================================
 RAM         indexed by           contents
 =========== ==================== ===================================================
 VL state    VL (1R1W)            head, tail, count, time the head reached the head
-pace        VL (1R1W)            live bit, previous eligibility + BAG, BAG used
+pace        VL (1R1W)            live bit, eligibility of the last release
 BAG         bank, VL (1P)        KM_VLW_BAG, owned: acked and read back, shadow bank
 depth       bank, VL (1P)        rc_depth snooped from KM_VLW_SIZE writes
 link        cell (1R1W)          next cell of the VL queue
 desc        cell (1R1W)          len, class, mask, priority
 =========== ==================== ===================================================
 
-A head is eligible at ``max(previous eligibility + BAG, arrival at the head)`` [T3], judged
-against the time at the pass start [T10]; a pass visits one VL every two cycles, so the sweep
-period is 2 x NUM_VL cycles (256 ns bench, 4.1 us flight) and a BAG below it paces at one frame
-per pass. Pacing state is not banked; it carries the BAG it was computed with, and a VL whose
-BAG differs restarts (eligible at arrival). An idle VL's state expires once passed, so the
-40-bit compare never aliases. A release or drop needs an output credit; without one the sweep
-stays on the VL. A frame at a full queue (count >= rc_depth; 0 refuses all) is returned at
+A head is eligible at ``max(last eligibility + BAG, arrival at the head)`` [T3], BAG from the
+active bank, judged against the time at the pass start [T10]; a pass visits one VL every two
+cycles, so the sweep period is 2 x NUM_VL cycles (256 ns bench, 4.1 us flight) and a BAG below
+it paces at one frame per pass. Pacing state is not banked, so a BAG changed by a commit
+applies from the last release: BAG 1 ms, a frame at 0, a commit at 0.1 ms to 2 ms, the next
+frame is eligible at 2 ms. An idle VL's state expires once passed, so the 40-bit compare never
+aliases. RAM outputs are registered before any compare; the compares against a sum are one
+three-operand subtraction each. The sweep steps past a VL only while a credit is left (an
+enqueue takes one only when two are), so the decision needs no stall; without a credit it reads
+the VL again. A frame at a full queue (count >= rc_depth; 0 refuses all) is returned at
 once with ``drop``. After reset the VL state is cleared (NUM_VL cycles) before work starts.
 
 Checks

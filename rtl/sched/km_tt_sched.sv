@@ -43,7 +43,7 @@ module km_tt_sched
     output logic                                           sch_txm_abort_o,
     input  logic                                           txm_sch_paused_i,
     input  logic                                           txm_all_done_vld_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // start time and length are for the buffer and stats
+    /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // PHY interface
@@ -63,13 +63,6 @@ module km_tt_sched
     POP_WAIT   // waiting for the response
   } pop_state_e;
 
-  typedef enum logic [1:0] {
-    TX_IDLE,    // a frame start may be decided
-    TX_CMD,     // read command to the buffer
-    TX_STREAM,  // buffer beats to the MAC
-    TX_PCF      // PCF beats to the MAC
-  } tx_state_e;
-
   tcmp_t    now;
   km_rate_e rate;
   logic     run_arb;
@@ -80,16 +73,16 @@ module km_tt_sched
   assign run_arb  = host_all_regs_i.en && host_all_regs_i.ch_en[CH];
   assign run_walk = run_arb && time_all_time_i.cc_valid;
 
-  tx_state_e               tx_state_q;
-  logic                    decide;
-  logic                    go_held;
-  logic                    go_drop;
-  logic                    go_lower;
-  logic      [LOWER_W-1:0] pick;
-  logic      [LOWER_W-1:0] drop_pick;
-  logic                    abort_go;  // preempt the lower frame on the line
-  logic                    done_lower;
-  logic      [LOWER_W-1:0] done_idx;
+  logic               decide;
+  logic               tx_idle;  // a frame start may be decided
+  logic               go_held;
+  logic               go_drop;
+  logic               go_lower;
+  logic [LOWER_W-1:0] pick;
+  logic [LOWER_W-1:0] drop_pick;
+  logic               abort_go;  // preempt the lower frame on the line
+  logic               done_lower;
+  logic [LOWER_W-1:0] done_idx;
 
   assign done_lower = txm_all_done_vld_i && txm_all_done_i.src >= KM_SRC_RC0 &&
                       txm_all_done_i.src <= KM_SRC_BE;
@@ -102,6 +95,9 @@ module km_tt_sched
   km_ttmode_e ent_mode;
   logic       ent_bank;
   logic       ent_take;
+  guard_t     ent_res;
+  guard_t     ent_pre;
+  logic       ent_grd_chg;
 
   km_sch_walk #(
       .CH(CH)
@@ -119,7 +115,10 @@ module km_tt_sched
       .ent_t_o        (ent_t),
       .ent_vl_o       (ent_vl),
       .ent_mode_o     (ent_mode),
-      .ent_bank_o     (ent_bank)
+      .ent_bank_o     (ent_bank),
+      .ent_res_o      (ent_res),
+      .ent_pre_o      (ent_pre),
+      .grd_chg_o      (ent_grd_chg)
   );
 
   // ---------------------------------------------------------------- staging
@@ -128,6 +127,8 @@ module km_tt_sched
   pop_state_e                  pop_state_q;
   tcmp_t                       pend_t_q;
   km_ttmode_e                  pend_mode_q;
+  guard_t                      pend_res_q;
+  guard_t                      pend_pre_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
   logic                        stage_nb;  // the walk's entry is of the armed bank
@@ -166,6 +167,8 @@ module km_tt_sched
       pop_state_q <= POP_IDLE;
       pend_t_q    <= '0;
       pend_mode_q <= KM_TTM_RESERVE;
+      pend_res_q  <= '0;
+      pend_pre_q  <= '0;
       pend_vl_q   <= '0;
       pend_nb_q   <= 1'b0;
     end else begin
@@ -177,6 +180,8 @@ module km_tt_sched
             pop_state_q <= POP_REQ;
             pend_t_q    <= ent_t;
             pend_mode_q <= ent_mode;
+            pend_res_q  <= ent_res;
+            pend_pre_q  <= ent_pre;
             pend_vl_q   <= ent_vl;
             pend_nb_q   <= stage_nb;
           end
@@ -214,6 +219,8 @@ module km_tt_sched
       if (pop_done) begin
         ins_q <= '{
             t: pend_t_q,
+            res: pend_res_q,
+            pre: pend_pre_q,
             is_pcf: 1'b0,
             mode: pend_mode_q,
             head: buf_sch_ttpop_rsp_i.head,
@@ -225,6 +232,8 @@ module km_tt_sched
       end else if (slot_fire) begin
         ins_q <= '{
             t: sync_sch_slot_i.dispatch_ns[TCMP_W-1:0],
+            res: '0,
+            pre: '0,
             is_pcf: 1'b1,
             mode: KM_TTM_SHUFFLE,  // not guarded; leaves late with its wait in tc
             head: '0,
@@ -323,9 +332,7 @@ module km_tt_sched
   logic   [ NUM_LOWER-1:0] commit_fit;
   logic   [ NUM_LOWER-1:0] preempt_fit;
   logic   [ NUM_LOWER-1:0] restart;  // aborted: restarts under reservation [T8]
-  logic                    held_late;
   logic                    held_blocked;
-  logic                    held_after_held;
   logic                    held_due;
   logic                    held_nofit;
   tcmp_t                   line_tail;
@@ -335,55 +342,55 @@ module km_tt_sched
   km_sch_proj #(
       .HELD_N(HELD_N)
   ) u_proj (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rate_i           (rate),
-      .held_rate_i      (held_rate),
-      .now_i            (now),
-      .path_lat_i       (host_all_regs_i.path_lat),
-      .fill_i           (phy_sch_fill_i),
-      .qhead_i          (buf_sch_qhead_i),
-      .held_vld_i       (held_vld),
-      .held_pcf_i       (held.is_pcf),
-      .held_t_i         (held.t),
-      .held_len_i       (held.len),
-      .held_res_i       (held_res),
-      .held_pre_i       (held_pre),
-      .held_all_i       (held_all),
-      .held_pcf_vld_i   (guard_pcf_vld),
-      .held_pcf_t_i     (guard_pcf_t),
-      .pend_vld_i       (pend_vld),
-      .pend_t_i         (pend_t_q),
-      .pend_mode_i      (pend_mode_q),
-      .ent_vld_i        (ent_vld),
-      .ent_t_i          (ent_t),
-      .ent_mode_i       (ent_mode),
-      .restart_i        (restart),
-      .commit_i         (commit_bnd),
-      .held_start_i     (go_held),
-      .lower_start_i    (go_lower),
-      .pick_i           (pick),
-      .abort_i          (abort_go),
-      .abort_free_t_i   (line_tail),
-      .line_now_o       (line_now),
-      .proj_start_o     (proj_start),
-      .guard_res_o      (guard_res),
-      .guard_pre_o      (guard_pre),
-      .guard_all_o      (guard_all),
-      .rate_chg_o       (rate_chg),
-      .stable_o         (cand_stable),
-      .end_o            (end_t),
-      .end_pad_o        (end_pad_t),
-      .fit_o            (fit),
-      .commit_fit_o     (commit_fit),
-      .preempt_fit_o    (preempt_fit),
-      .held_late_o      (held_late),
-      .held_blocked_o   (held_blocked),
-      .held_after_held_o(held_after_held),
-      .held_due_o       (held_due),
-      .held_nofit_o     (held_nofit),
-      .pcf_launch_o     (pcf_launch),
-      .pcf_wait_o       (pcf_wait)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rate_i        (rate),
+      .held_rate_i   (held_rate),
+      .now_i         (now),
+      .path_lat_i    (host_all_regs_i.path_lat),
+      .fill_i        (phy_sch_fill_i),
+      .qhead_i       (buf_sch_qhead_i),
+      .held_vld_i    (held_vld),
+      .held_pcf_i    (held.is_pcf),
+      .held_t_i      (held.t),
+      .held_len_i    (held.len),
+      .held_res_i    (held_res),
+      .held_pre_i    (held_pre),
+      .held_all_i    (held_all),
+      .held_pcf_vld_i(guard_pcf_vld),
+      .held_pcf_t_i  (guard_pcf_t),
+      .pend_vld_i    (pend_vld),
+      .pend_t_i      (pend_t_q),
+      .pend_res_i    (pend_res_q),
+      .pend_pre_i    (pend_pre_q),
+      .ent_vld_i     (ent_vld),
+      .ent_t_i       (ent_t),
+      .ent_res_i     (ent_res),
+      .ent_pre_i     (ent_pre),
+      .restart_i     (restart),
+      .commit_i      (commit_bnd),
+      .held_start_i  (go_held),
+      .lower_start_i (go_lower),
+      .pick_i        (pick),
+      .abort_i       (abort_go),
+      .abort_free_t_i(line_tail),
+      .line_now_o    (line_now),
+      .proj_start_o  (proj_start),
+      .guard_res_o   (guard_res),
+      .guard_pre_o   (guard_pre),
+      .guard_all_o   (guard_all),
+      .rate_chg_o    (rate_chg),
+      .stable_o      (cand_stable),
+      .end_o         (end_t),
+      .end_pad_o     (end_pad_t),
+      .fit_o         (fit),
+      .commit_fit_o  (commit_fit),
+      .preempt_fit_o (preempt_fit),
+      .held_blocked_o(held_blocked),
+      .held_due_o    (held_due),
+      .held_nofit_o  (held_nofit),
+      .pcf_launch_o  (pcf_launch),
+      .pcf_wait_o    (pcf_wait)
   );
 
   // ---------------------------------------------------------------- settle
@@ -396,7 +403,7 @@ module km_tt_sched
   logic              armed_d_q;
 
   assign dirty = ins_vld_q || go_held || go_lower || go_drop || ent_take || pop_done ||
-                 (ent_vld != ent_vld_d_q) || rate_chg || abort_go || next_in_chg ||
+                 (ent_vld != ent_vld_d_q) || ent_grd_chg || rate_chg || abort_go || next_in_chg ||
                  (host_all_bank_i.armed != armed_d_q);
   assign settled = (dirty_q == '0) && !ins_vld_q && !ent_take && !pop_done;
 
@@ -413,38 +420,21 @@ module km_tt_sched
   end
 
   // ---------------------------------------------------------------- HOL timeout [T8]
-  logic  [NUM_LOWER-1:0] hol_on_q;
-  tcmp_t [NUM_LOWER-1:0] hol_dl_q;
-  logic  [NUM_LOWER-1:0] hol_exp_q;
-  logic  [NUM_LOWER-1:0] hol_clear;
-  logic                  hol_en;
+  logic [NUM_LOWER-1:0] hol_exp;
 
-  assign hol_en = host_all_regs_i.hol_timeout != '0;
-
-  always_comb begin
-    for (int c = 0; c < NUM_LOWER; c++) begin
-      hol_clear[c] = ((go_lower || go_drop) && pick == LOWER_W'(c)) ||
-                     (done_lower && txm_all_done_i.aborted && done_idx == LOWER_W'(c));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hol_on_q  <= '0;
-      hol_dl_q  <= '0;
-      hol_exp_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_LOWER; c++) begin
-        if (!buf_sch_qhead_i[c].vld || !run_arb || !hol_en || hol_clear[c]) begin
-          hol_on_q[c] <= 1'b0;
-        end else if (!hol_on_q[c]) begin
-          hol_on_q[c] <= 1'b1;
-          hol_dl_q[c] <= now + tcmp_t'(host_all_regs_i.hol_timeout);
-        end
-        hol_exp_q[c] <= hol_on_q[c] && !hol_clear[c] && t_ge(now, hol_dl_q[c]);
-      end
-    end
-  end
+  km_sch_hol u_hol (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .run_i       (run_arb),
+      .timeout_i   (host_all_regs_i.hol_timeout),
+      .now_i       (now),
+      .qhead_i     (buf_sch_qhead_i),
+      .start_i     (go_lower || go_drop),
+      .start_idx_i (pick),
+      .abort_done_i(done_lower && txm_all_done_i.aborted),
+      .abort_idx_i (done_idx),
+      .expired_o   (hol_exp)
+  );
 
   // ---------------------------------------------------------------- decision
   logic                 launch_room;
@@ -462,9 +452,9 @@ module km_tt_sched
   always_comb begin
     for (int c = 0; c < NUM_LOWER; c++) begin
       lower_ok[c] = run_arb && buf_sch_qhead_i[c].vld && cand_stable[c] && fit[c] &&
-                    commit_fit[c] && preempt_fit[c] && !hol_exp_q[c] &&
+                    commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
                     !(c == BE_IDX && txm_sch_paused_i);
-      hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp_q[c];
+      hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp[c];
     end
   end
 
@@ -485,7 +475,7 @@ module km_tt_sched
     end
   end
 
-  assign decide   = (tx_state_q == TX_IDLE) && settled;
+  assign decide   = tx_idle && settled;
   assign go_held  = decide && held_ready && held_go;
   assign go_drop  = decide && !go_held && (hol_drop_ok != '0);
   assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0);
@@ -515,130 +505,47 @@ module km_tt_sched
   );
 
   // ---------------------------------------------------------------- frame start and stream
-  km_rd_cmd_t cmd_q;
-  logic       cmd_vld_q;
-  km_rate_e   frame_rate_q;
-  logic       frame_hold_q;
-  logic       frame_lower_q;
-  logic       pcf_start;
+  logic tx_pcf;
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker
-  logic       pcf_busy;
+  logic pcf_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       pcf_vld;
-  logic       pcf_rdy;
-  km_beat_t   pcf_beat;
-  logic       buf_xfer;
-  logic       frame_end;
-  logic       lower_sop;
-  logic       evt_hol_drop_q;
-  logic       evt_tt_late_q;
+  logic lower_sop;
+  logic evt_hol_drop_q;
 
-  assign pcf_start         = go_held && held.is_pcf;
-  assign sch_buf_cmd_vld_o = cmd_vld_q;
-  assign sch_buf_cmd_o     = cmd_q;
+  km_sch_tx u_tx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .host_all_regs_i   (host_all_regs_i),
+      .rate_i            (rate),
+      .go_held_i         (go_held),
+      .go_drop_i         (go_drop),
+      .go_lower_i        (go_lower),
+      .pick_i            (pick),
+      .held_i            (held),
+      .held_rate_i       (held_rate),
+      .pcf_wait_i        (pcf_wait),
+      .idle_o            (tx_idle),
+      .tx_pcf_o          (tx_pcf),
+      .pcf_busy_o        (pcf_busy),
+      .lower_sop_o       (lower_sop),
+      .sch_buf_cmd_vld_o (sch_buf_cmd_vld_o),
+      .buf_sch_cmd_rdy_i (buf_sch_cmd_rdy_i),
+      .sch_buf_cmd_o     (sch_buf_cmd_o),
+      .buf_sch_beat_vld_i(buf_sch_beat_vld_i),
+      .sch_buf_beat_rdy_o(sch_buf_beat_rdy_o),
+      .buf_sch_beat_i    (buf_sch_beat_i),
+      .buf_sch_meta_i    (buf_sch_meta_i),
+      .sch_txm_beat_vld_o(sch_txm_beat_vld_o),
+      .txm_sch_beat_rdy_i(txm_sch_beat_rdy_i),
+      .sch_txm_beat_o    (sch_txm_beat_o),
+      .sch_txm_meta_o    (sch_txm_meta_o)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_state_q     <= TX_IDLE;
-      cmd_q          <= '0;
-      cmd_vld_q      <= 1'b0;
-      frame_rate_q   <= KM_RATE_10G;
-      frame_hold_q   <= 1'b0;
-      frame_lower_q  <= 1'b0;
       evt_hol_drop_q <= 1'b0;
-      evt_tt_late_q  <= 1'b0;
     end else begin
       evt_hol_drop_q <= go_drop;
-      // late behind a TT or PCF frame; behind a lower frame it is SHUFFLE by design
-      evt_tt_late_q  <= go_held && !held.is_pcf && held_late && held_after_held;
-      case (tx_state_q)
-        TX_IDLE: begin
-          if (go_held || go_drop || go_lower) begin
-            // rate changes only at frame boundaries; a held frame keeps its bank's rate
-            frame_rate_q  <= go_held ? held_rate : rate;
-            frame_hold_q  <= go_held;
-            frame_lower_q <= go_lower;
-          end
-          if (go_held) begin
-            if (held.is_pcf) begin
-              tx_state_q <= TX_PCF;
-            end else begin
-              cmd_q      <= '{src: KM_SRC_TT, head: held.head, hold: 1'b1, drop: 1'b0};
-              cmd_vld_q  <= 1'b1;
-              tx_state_q <= TX_CMD;
-            end
-          end else if (go_drop || go_lower) begin
-            cmd_q <= '{
-                src: km_src_e'(KM_SRC_RC0 + 3'(pick)),
-                head: '0,
-                hold: 1'b0,
-                drop: go_drop
-            };
-            cmd_vld_q <= 1'b1;
-            tx_state_q <= TX_CMD;
-          end
-        end
-        TX_CMD: begin
-          if (buf_sch_cmd_rdy_i) begin
-            cmd_vld_q  <= 1'b0;
-            tx_state_q <= cmd_q.drop ? TX_IDLE : TX_STREAM;
-          end
-        end
-        TX_STREAM: begin
-          if (frame_end) begin
-            tx_state_q <= TX_IDLE;
-          end
-        end
-        default: begin
-          if (frame_end) begin
-            tx_state_q <= TX_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  km_sch_pcf_tx u_pcf_tx (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .ct_marker_i  (host_all_regs_i.ct_marker),
-      .pcf_vl_id_i  (host_all_regs_i.pcf_vl_id),
-      .station_mac_i(host_all_regs_i.station_mac),
-      .start_i      (pcf_start),
-      .fields_i     (held.pcf),
-      .wait_i       (pcf_wait),
-      .busy_o       (pcf_busy),
-      .beat_vld_o   (pcf_vld),
-      .beat_rdy_i   (pcf_rdy),
-      .beat_o       (pcf_beat)
-  );
-
-  // An aborted frame's remaining beats still go to the MAC, which discards them up to the eop, so
-  // every frame on the MAC stream is complete from sop to eop.
-  assign pcf_rdy = (tx_state_q == TX_PCF) && txm_sch_beat_rdy_i;
-  assign sch_buf_beat_rdy_o = (tx_state_q == TX_STREAM) && txm_sch_beat_rdy_i;
-  assign buf_xfer = buf_sch_beat_vld_i && sch_buf_beat_rdy_o;
-  assign frame_end = (buf_xfer && buf_sch_beat_i.eop) || (pcf_vld && pcf_rdy && pcf_beat.eop);
-  assign lower_sop = (tx_state_q == TX_STREAM) && frame_lower_q && buf_xfer && buf_sch_beat_i.sop;
-
-  always_comb begin
-    if (tx_state_q == TX_PCF) begin
-      sch_txm_beat_vld_o = pcf_vld;
-      sch_txm_beat_o = pcf_beat;
-      sch_txm_meta_o = '{
-          src: KM_SRC_PCF,
-          head: '0,
-          len: km_len_t'(PCF_LEN),
-          vl: '0,
-          hold: 1'b1,
-          rate: frame_rate_q
-      };
-    end else begin
-      sch_txm_beat_vld_o  = (tx_state_q == TX_STREAM) && buf_sch_beat_vld_i;
-      sch_txm_beat_o      = buf_sch_beat_i;
-      sch_txm_meta_o      = buf_sch_meta_i;
-      sch_txm_meta_o.hold = frame_hold_q;
-      sch_txm_meta_o.rate = frame_rate_q;
     end
   end
 
@@ -688,12 +595,29 @@ module km_tt_sched
 
   assign sch_sync_line_free_o = lf_q;
 
-  // ---------------------------------------------------------------- events
+  // ---------------------------------------------------------------- lateness and events
+  logic evt_tt_late;
+  logic evt_shuffle_late;
+
+  km_sch_late u_late (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_i        (go_held && !held.is_pcf),
+      .push_t_i      (held.t),
+      .push_mode_i   (held.mode),
+      .push_rate_i   (held_rate),
+      .done_vld_i    (txm_all_done_vld_i && txm_all_done_i.src == KM_SRC_TT),
+      .done_start_i  (txm_all_done_i.start_ns[TCMP_W-1:0]),
+      .tt_late_o     (evt_tt_late),
+      .shuffle_late_o(evt_shuffle_late)
+  );
+
   always_comb begin
-    sch_sta_evt_o          = '0;
-    sch_sta_evt_o.hol_drop = evt_hol_drop_q;
-    sch_sta_evt_o.tt_empty = evt_tt_empty_q;
-    sch_sta_evt_o.tt_late  = evt_tt_late_q;
+    sch_sta_evt_o              = '0;
+    sch_sta_evt_o.hol_drop     = evt_hol_drop_q;
+    sch_sta_evt_o.tt_empty     = evt_tt_empty_q;
+    sch_sta_evt_o.tt_late      = evt_tt_late;
+    sch_sta_evt_o.shuffle_late = evt_shuffle_late;
   end
 
 endmodule
