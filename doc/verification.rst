@@ -198,8 +198,9 @@ pins of each channel and judges, for every test:
   VL MFS and port rate (``km_tb_image.c``); ``commit ... code<n>:<ch>[:<entry>]`` expects a
   refusal with that code, ``nextbad<ch>:<entry>`` corrupts that entry's RESERVE free-by word.
 * ``opt measure_min``: the launch measurement needs that many TT frames; ``opt load_min``: the
-  line is busy that share of the time from the first to the last TT frame (frames with
-  preamble and IFG); ``opt ifg_check``: back-to-back TT frames on ch0 at 10 Gbit/s keep the
+  case's host frames offer that share of each channel's line (frames with padding, SN, FCS,
+  preamble and IFG over the stimulus), MEASURED with the share the line was busy from the first
+  to the last TT frame; ``opt ifg_check``: back-to-back TT frames on ch0 at 10 Gbit/s keep the
   deficit idle count within 3 bytes at every gap, so each run totals at least 12 bytes a gap
   less 3, MEASURED mean.
 
@@ -213,12 +214,16 @@ tb_tx_resv_hole     bench 10G   lead 1.3 us; per 5 us slot SHUFFLE entries at  R
 tb_tx_resv_mix_*    bench 10G,  random mode mixes (seeds 101-103): runs of 5   RESERVE hole
                     1G, 100M    to 8 mostly SHUFFLE entries ended by RESERVE
                                 or PREEMPT up to a frame later; lead 1.3,
-                                13, 130 us; 1,514-byte BE at ~77 % plus
-                                random BE and a 1,518-byte RC VL
+                                13, 130 us; 1,514-byte BE at 77 % (100M:
+                                62 %) plus random BE and a 1,518-byte RC VL
 tb_tx_late          bench 1G    PREEMPT under back-to-back 1,514-byte BE at    lateness
-                                every phase (97 us cycle), RESERVE 200 ns
+                                many phases (97 us cycle), RESERVE 200 ns
                                 behind a SHUFFLE entry, SHUFFLE behind lower
                                 frames; counters against the model
+tb_tx_late_cut      bench 1G    16 PREEMPT entries per channel one BE frame    lateness
+                                and a TT frame apart, the step swept by 25 ns
+                                over 800 ns: the BE frame in front ends at
+                                every phase of the dispatch
 tb_tx_ifg_dic       bench 10G   24 RESERVE entries 70 ns apart, 69-byte        IFG / DIC
                                 frames (89 bytes with preamble and IFG), 100
                                 cycles: 2,300 back-to-back gaps
@@ -236,9 +241,10 @@ tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    l
 ==================  ==========  =============================================  ============
 
 tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel
-in one cluster (150 ns apart at 10G, 720 ns at 1G), RC VLs of 1,518-byte frames at BAG, BE of
-1,514 bytes plus random lengths, offered above the line rate (HOL_TIMEOUT off); each needs
-10,000 TT frames measured (``opt measure_min``) and the line busy 90 % of the time.
+in one cluster (80 ns apart at 10G, 720 ns at 1G), RC VLs of 1,518-byte frames at BAG, BE of
+1,514 bytes plus random lengths, about 98 % of the line offered (HOL_TIMEOUT off); each needs
+10,240 TT frames sent and at least 10,000 measured (``opt measure_min``), and 90 % offered
+(``opt load_min``).
 
 Receive, synchronization and commit tests
 -----------------------------------------

@@ -34,19 +34,25 @@ void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double 
   const kmm_line_t *l = &es->line[ch];
   double d = (double)e->t_min, b = byte_ns(rate);
   double pad = KMM_LANE_BYTES * b;
+  double margin = 3.0 * pad + KMM_PROJ_NS;  // the scheduler's projected line end past the real one
+  int shuffle = e->mode == KMM_TTM_SHUFFLE;
   x->behind = -1;
   x->chain = 0;
   x->lo = d - bound;
   x->hi = d + bound;
-  if (!l->valid || l->free <= d) return;
-  x->behind = l->cls;
+  // a SHUFFLE frame waits for the projected end of the frame in front, so one that ended just
+  // before its dispatch may still delay it
+  if (!l->valid || l->free + (shuffle ? margin : 0.0) <= d) return;
   int lower = l->cls == KMM_CLS_RC || l->cls == KMM_CLS_BE;
-  x->chain = lower || (l->cls == KMM_CLS_TT && l->pushed);
+  if (l->free > d) {
+    x->behind = l->cls;
+    x->chain = lower || (l->cls == KMM_CLS_TT && l->pushed);
+  }
   double earliest = l->free - KMM_DIC_BYTES * b;
-  if (e->mode == KMM_TTM_SHUFFLE && (lower || l->cls == KMM_CLS_TT)) {
+  if (shuffle && (lower || l->cls == KMM_CLS_TT)) {
     x->lo = (earliest > d ? earliest : d) - bound;  // at most a maximum frame behind [T8]
-    x->hi = lower || l->pushed ? d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound
-                               : l->free + pad + bound;
+    x->hi = (lower || l->pushed) && l->free > d ? d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound
+                                                : l->free + margin + bound;
   } else if (l->cls == KMM_CLS_TT && !l->pushed) {  // the schedule's own overlap
     x->lo = earliest - bound;
     x->hi = l->free + pad + bound;
@@ -56,7 +62,7 @@ void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double 
   // up to the lane pad, two words and the projection margin after the line end
   int k = e->mode == KMM_TTM_SHUFFLE ? KMM_PC_SHUFFLE_LATE : KMM_PC_TT_LATE;
   if (earliest > d + late_bound) es->pc[ch][k]++;
-  else if (l->free + 3.0 * pad + KMM_PROJ_NS > d + late_bound)
+  else if (l->free + margin > d + late_bound)
     es->late_slack[ch][k == KMM_PC_TT_LATE ? 0 : 1]++;
 }
 

@@ -10,6 +10,8 @@ pargs=("$@")
 out=build/$name
 obj=${VTEST_OBJ:-$out/obj}   # tests with identical sources share one build through VTEST_OBJ
 rm -rf "$out/result"; mkdir -p "$out" "$obj"
+exec 9>"$obj/.build.lock"
+flock 9  # one build at a time per object directory; the others wait and reuse it
 stamp="$top ${vargs[*]}"
 bin="$obj/V$top"
 if [ -x "$bin" ] && [ "$(cat "$obj/stamp" 2>/dev/null)" = "$stamp" ] &&
@@ -22,6 +24,7 @@ elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno
 else
   echo "$stamp" > "$obj/stamp"
 fi
+flock -u 9
 timeout 1800 "$bin" +verilator+rand+reset+2 "${pargs[@]}" > "$out/run.log" 2>&1
 rc=$?
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then

@@ -481,6 +481,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
     return;
   }
   tb_pcfchk_tx(ch, rate, &f, sof_dut, err);
+  tb_line_sim_sof(ch, sof_sim);
   tb_sb_tx(ch, rate, &f, sof_dut, err);
   if (!err) kmm_net_from_es(&tb.net, ch, &f, (uint64_t)sof_sim);
 }

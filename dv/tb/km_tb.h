@@ -275,6 +275,7 @@ void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof);
 int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
 uint64_t tb_line_ctr_slack(int ch, int k);
 void tb_line_final(void);
+void tb_line_sim_sof(int ch, double sof_sim);  /* every frame at the transmit pins */
 int tb_line_opt(const char *name, uint64_t v);  /* 1: a line-check option */
 uint32_t tb_disp_write(const kmm_cfg_t *b, int ch, uint32_t crc,
                        uint32_t (*crc_word)(uint32_t, uint32_t));

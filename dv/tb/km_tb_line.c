@@ -68,12 +68,22 @@ int tb_line_opt(const char *name, uint64_t v) {
   return 1;
 }
 
+/* start of frame in simulation time of the frame at the pins and of the one before, per channel:
+ * the PHY clock's own edges, where the block's time carries the time base's interpolation */
+static double sim_sof[KMM_MAX_CH][2];
+
+void tb_line_sim_sof(int ch, double sof_sim) {
+  sim_sof[ch][1] = sim_sof[ch][0];
+  sim_sof[ch][0] = sof_sim;
+}
+
 /* the gap in bytes before a TT frame that follows a TT frame on ch0 at 10 Gbit/s; a longer idle
  * than the largest DIC gap ends the run */
-static void ifg_sample(int ch, int rate, const kmm_line_t *l, double sof) {
+static void ifg_sample(int ch, int rate, const kmm_line_t *l) {
   if (!ifg.need || ch != 0 || rate != KMM_RATE_10G) return;
   double b = (double)kmm_byte_time_ps(rate) / 1000.0;
-  int gap = l->valid ? (int)lround((sof - l->sof) / b) - KMM_PREAMBLE - l->len : 1 << 30;
+  double sof = sim_sof[ch][0];
+  int gap = l->valid ? (int)lround((sof - sim_sof[ch][1]) / b) - KMM_PREAMBLE - l->len : 1 << 30;
   if (!l->valid || l->cls != KMM_CLS_TT || gap > KMM_IFG + TB_DIC_MAX) {
     ifg.in_run = 0;
     ifg.deficit = 0;
@@ -89,8 +99,8 @@ static void ifg_sample(int ch, int rate, const kmm_line_t *l, double sof) {
   if (ifg.deficit < 0) ifg.deficit = 0;
   if (ifg.deficit > ifg.worst_deficit) ifg.worst_deficit = ifg.deficit;
   if (ifg.deficit > TB_DIC_MAX)
-    tb_error("IFG: ch%d TT frame at %.1f ns after a %d-byte gap owes %d idle bytes, the deficit "
-             "idle count allows %d", ch, sof, gap, ifg.deficit, TB_DIC_MAX);
+    tb_error("IFG: ch%d TT frame at %.1f ns (simulation) after a %d-byte gap owes %d idle bytes, "
+             "the deficit idle count allows %d", ch, sof, gap, ifg.deficit, TB_DIC_MAX);
 }
 
 /* an RC or BE frame (aborted or whole) ended at the pins */
@@ -121,7 +131,7 @@ int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const
   kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], late_bound[rate], &x);
   double d = sof - (double)e->t_min;
   if (e->mode == KMM_TTM_SHUFFLE) tb_txchk_tt_shuffle_ok(ch, vl, e->t_min, d, rate);  // statistics
-  ifg_sample(ch, rate, &es->line[ch], sof);
+  ifg_sample(ch, rate, &es->line[ch]);
   account(ch, rate, KMM_CLS_TT, sof, f->len);
   kmm_line_frame(es, ch, rate, KMM_CLS_TT, sof, f->len, 0);
   es->line[ch].pushed = x.chain && d > tb.tol_tt[rate];

@@ -244,7 +244,7 @@ def gen_tx_tt(key):
     common_regs(c, [rate, rate], ic_dur=cc)
     c.peer("es", 3, PEER)
     # TX-heavy: nothing is received; RC and BE pools hold a few maximum frames
-    pools = [64, 48, 48, 32, 32, 32] if key == "100m" else [40, 72, 96, 16, 16, 16]
+    pools = [64, 48, 48, 32, 32, 32] if key == "100m" else [64, 72, 72, 16, 16, 16]
     for i, cells in enumerate(pools):
         c.reg(f"pool_limit{i}", cells)
     first = cc // 10 if key != "100m" else cc // 4

@@ -9,6 +9,7 @@ module tb_tt_sched;
   localparam int QI_BE = 4;
   localparam km_ns_t START_NS = 64'h0000_00FF_FFFD_0000;  // phase 1 crosses 2^40 ns
   localparam longint TOL_PS = 2000;  // one core cycle
+  localparam longint NEVER_PS = 64'h7fff_ffff_ffff_ffff;  // no free-by time
   localparam int PCF_TC_BYTE = 30;  // transparent clock: payload bytes 16-23
   localparam longint PCF_TC_TOL_PS = 1000;  // launch in ns, stepped on the next 2 ns core edge
   localparam longint STABLE_PS = 40000;  // a state the scheduler could have seen
@@ -74,6 +75,8 @@ module tb_tt_sched;
     bit             cs_slot;
     bit             slot_late;
     longint         disp_ps;
+    longint         h_res_ps = NEVER_PS;  // free-by times of its entry
+    longint         h_pre_ps = NEVER_PS;
     km_ttmode_e     mode;
     km_pcf_fields_t fields;
     longint         known_ps;
@@ -173,6 +176,8 @@ module tb_tt_sched;
     int         cc;
     int         e;
     longint     d_ps;
+    longint     h_res_ps;  // free-by times: the line free of lower frames by these
+    longint     h_pre_ps;
     longint     tst_ps;
     int         vl;
     km_ttmode_e mode;
@@ -329,6 +334,7 @@ module tb_tt_sched;
   int len_max = 1514;
   int big_pct = 10;
   int tt_len_max = 300;
+  km_rate_e chain_rate = KM_RATE_10G;  // the slowest rate a table runs at: its free-by times
   int tt_fill_pct = 85;
   int sm_dispatch_ns = 0;
 
@@ -427,7 +433,11 @@ module tb_tt_sched;
   // per-epoch counts
   int exp_empty = 0;
   int exp_hol = 0;
-  int exp_late = 0;
+  int exp_late = 0;  // RESERVE, PREEMPT frames surely late; exp_late_hi: possibly late
+  int exp_late_hi = 0;
+  int exp_shuf = 0;  // likewise SHUFFLE frames (shuffle_late)
+  int exp_shuf_hi = 0;
+  int dut_shuf = 0;
   int dut_empty = 0;
   int dut_hol = 0;
   int dut_late = 0;
@@ -660,6 +670,8 @@ module tb_tt_sched;
         ins.cc = walk_first_cc + next_n;
         ins.e = e;
         ins.d_ps = next_cc_ps + longint'(t[e].offset_ns) * 1000;
+        ins.h_res_ps = t[e].res_by_ns < 0 ? NEVER_PS : next_cc_ps + t[e].res_by_ns * 1000;
+        ins.h_pre_ps = t[e].pre_by_ns < 0 ? NEVER_PS : next_cc_ps + t[e].pre_by_ns * 1000;
         ins.tst_ps = ins.d_ps - longint'(regs.lead) * 1000;
         ins.vl = t[e].vl;
         ins.mode = t[e].mode;
@@ -791,6 +803,8 @@ module tb_tt_sched;
         r.f.known_ps = now_ps;
         if (r.inst != null) begin
           r.f.disp_ps = r.inst.d_ps;
+          r.f.h_res_ps = r.inst.h_res_ps;
+          r.f.h_pre_ps = r.inst.h_pre_ps;
           r.f.mode = r.inst.mode;
           r.inst.result = 1;
         end else r.f.disp_ps = now_ps;
@@ -807,16 +821,14 @@ module tb_tt_sched;
   endtask
 
   // ---------------------------------------------------------------- buffer: read commands
+  // the RESERVE guard: the earliest free-by time of any TT entry not yet sent (units/sched.rst)
   function automatic longint next_guard_ps(longint t);
-    longint g = 64'h7fff_ffff_ffff_ffff;
+    longint g = NEVER_PS;
     foreach (insts[i])
-    if (insts[i].mode == KM_TTM_RESERVE && insts[i].d_ps > t && insts[i].result != 2 &&
-          insts[i].d_ps < g)
-      g = insts[i].d_ps;
+    if (insts[i].d_ps > t && insts[i].result != 2 && insts[i].h_res_ps < g) g = insts[i].h_res_ps;
     foreach (held_list[i])
-    if (!held_list[i].pushed && !held_list[i].is_pcf && held_list[i].mode == KM_TTM_RESERVE &&
-          held_list[i].disp_ps < g)
-      g = held_list[i].disp_ps;
+    if (!held_list[i].pushed && !held_list[i].is_pcf && held_list[i].h_res_ps < g)
+      g = held_list[i].h_res_ps;
     return g;
   endfunction
 
@@ -893,6 +905,24 @@ module tb_tt_sched;
     return lmax(proj.free_ps, fifo_term(r, 0));
   endfunction
 
+  // lateness as the scheduler counts it (units/sched.rst): start of frame past dispatch + 16, 24,
+  // 64 ns, RESERVE and PREEMPT tt_late, SHUFFLE shuffle_late; the done carries the start in
+  // whole ns, so within 2 ns of the bound either count holds
+  task automatic late_expect(tb_frame f, longint ts, int a);
+    longint bound = a == 0 ? 16000 : a == 1 ? 24000 : 64000;
+    longint amb = 2000;
+    bit shuf = f.mode == KM_TTM_SHUFFLE;
+    if (ts > f.disp_ps + bound + amb) begin
+      if (shuf) exp_shuf++;
+      else exp_late++;
+    end
+    if (ts > f.disp_ps + bound - amb) begin
+      if (shuf) exp_shuf_hi++;
+      else exp_late_hi++;
+      tr("expect lateness");
+    end
+  endtask
+
   function automatic longint ceil_ns(longint ps);
     return ((ps + 999) / 1000) * 1000;
   endfunction
@@ -922,37 +952,30 @@ module tb_tt_sched;
   // entry the walk may see (held, pending, entries not known to miss). PCFs have no guard: they
   // wait for the frame on the line and carry the wait in their transparent clock.
   function automatic longint guard_all(bit restarted, longint t);
-    longint g = 64'h7fff_ffff_ffff_ffff;
+    longint g = next_guard_ps(t);
+    if (!restarted) return g;
     foreach (insts[i])
-    if ((restarted || insts[i].mode == KM_TTM_RESERVE) && insts[i].d_ps > t && insts[i].result != 2)
-      g = (insts[i].d_ps < g) ? insts[i].d_ps : g;
+    if (insts[i].d_ps > t && insts[i].result != 2) g = (insts[i].d_ps < g) ? insts[i].d_ps : g;
     foreach (held_list[i])
-    if (!held_list[i].pushed && !held_list[i].is_pcf &&
-        (restarted || held_list[i].mode == KM_TTM_RESERVE))
+    if (!held_list[i].pushed && !held_list[i].is_pcf)
       g = (held_list[i].disp_ps < g) ? held_list[i].disp_ps : g;
     return g;
   endfunction
 
-  // a lower frame from s to e (IFG included) either ends before a PREEMPT dispatch p or can still
-  // be cut in time; and ends before an armed commit's boundary. Margin m to spare.
+  // a lower frame from s to e (IFG included) either ends before the PREEMPT free-by time or can
+  // still be cut in time; and ends before an armed commit's boundary. Margin m to spare.
   function automatic bit cut_and_boundary_ok(int len, longint s, longint e, longint t, longint m,
                                              km_rate_e r);
     foreach (held_list[i]) begin
       tb_frame h = held_list[i];
-      if (!h.pushed && !h.is_pcf && h.mode == KM_TTM_PREEMPT && e + lane_pad_ps(
-              r
-          ) + m > h.disp_ps && s + cut_need_ps(
-              r, len
-          ) + m > h.disp_ps)
+      if (!h.pushed && !h.is_pcf && e + lane_pad_ps(r) + m > h.h_pre_ps &&
+          s + cut_need_ps(r, len) + m > h.h_pre_ps)
         return 0;
     end
     foreach (insts[i]) begin
       tb_inst ins = insts[i];
-      if (ins.mode == KM_TTM_PREEMPT && ins.d_ps > t && ins.result != 2 && e + lane_pad_ps(
-              r
-          ) + m > ins.d_ps && s + cut_need_ps(
-              r, len
-          ) + m > ins.d_ps)
+      if (ins.d_ps > t && ins.result != 2 && e + lane_pad_ps(r) + m > ins.h_pre_ps &&
+          s + cut_need_ps(r, len) + m > ins.h_pre_ps)
         return 0;
     end
     if (bank.armed && e + m > armed_boundary_ps()) return 0;
@@ -1555,7 +1578,7 @@ module tb_tt_sched;
       d.src = tx.f.is_pcf ? KM_SRC_PCF : tx.f.src;
       d.head = tx.f.is_pcf ? '0 : km_cell_t'(tx.f.head);
       d.len = km_len_t'(tx.f.is_pcf ? PCF_BYTES - 4 : tx.f.len);
-      d.start_ns = tm.ns;
+      d.start_ns = km_ns_t'((tx.start_ps + 999) / 1000);  // start of frame at the PHY interface
       done_vld <= 1'b1;
       done <= d;
       if (mac_cur == tx) mac_cur = null;
@@ -1691,12 +1714,11 @@ module tb_tt_sched;
       fail($sformatf("held frame for %s left after one for %s", t_str(d), t_str(last_held_d[a])));
     last_held_d[a] = d;
     if (!tm.sync_ok) cov_nosync_launch++;
+    if (!f.is_pcf) late_expect(f, ts, a);
     if (ts < d - TOL_PS) begin
       fail($sformatf("%s for %s started %0d ns early", kind_of(f), t_str(d), (d - ts) / 1000));
     end else if (ts <= d + TOL_PS) begin
       longint err = (ts > d) ? ts - d : d - ts;
-      if (f.late_counted)
-        fail($sformatf("tt_late counted for the TT for %s, which left on time", t_str(d)));
       cov_held_on_time[a]++;
       if (err > max_start_err_ps[a]) max_start_err_ps[a] = err;
       if (!f.is_pcf && f.mode == KM_TTM_PREEMPT) cov_preempt_on_time++;
@@ -1724,11 +1746,7 @@ module tb_tt_sched;
              $sformatf(" with the line free (pushed %s, step %s)", t_str(f.push_ps), step)
              });
       else if (pred.held) begin
-        if (!f.is_pcf) begin
-          exp_late++;
-          cov_late++;
-          tr("expect tt_late");
-        end
+        if (!f.is_pcf) cov_late++;
       end else if (f.mode == KM_TTM_SHUFFLE) begin
         // the frame it follows must be the one on the line at its dispatch time
         if (pred.start_ps > d)
@@ -1961,16 +1979,17 @@ module tb_tt_sched;
     other.hol_drop = 1'b0;
     other.tt_empty = 1'b0;
     other.tt_late = 1'b0;
+    other.shuffle_late = 1'b0;
     if (other != '0) fail("event fields not owned by the scheduler are set");
+    if (evt.shuffle_late) begin
+      dut_shuf++;
+      tr("event shuffle_late");
+    end
     if (evt.tt_empty) dut_empty++;
     if (evt.hol_drop) dut_hol++;
     if (evt.tt_late) begin
       dut_late++;
       tr("event tt_late");
-      // counted when the late frame is pushed
-      if (last_tt_push != null && now_ps - last_tt_push.push_ps <= STABLE_PS)
-        last_tt_push.late_counted = 1;
-      else fail("tt_late with no TT frame pushed just before");
     end
     if (evt.tt_empty) tr("event tt_empty");
     if (evt.hol_drop) tr("event hol_drop");
@@ -2155,9 +2174,13 @@ module tb_tt_sched;
     exp_empty = 0;
     exp_hol   = 0;
     exp_late  = 0;
+    exp_late_hi = 0;
+    exp_shuf = 0;
+    exp_shuf_hi = 0;
     dut_empty = 0;
     dut_hol   = 0;
     dut_late  = 0;
+    dut_shuf  = 0;
   endtask
 
   task automatic reset_checks();
@@ -2256,16 +2279,20 @@ module tb_tt_sched;
 
   task automatic table_check(disp_entry_t t[$], string what);
     foreach (t[e]) begin
-      disp_expect(2 * e, 32'(t[e].offset_ns), what);
-      disp_expect(2 * e + 1, disp_w1(t[e]), what);
+      disp_expect(4 * e, 32'(t[e].offset_ns), what);
+      disp_expect(4 * e + 1, disp_w1(t[e]), what);
+      disp_expect(4 * e + 2, free_by_word(t[e].res_by_ns, t[e].cycle_ns), what);
+      disp_expect(4 * e + 3, free_by_word(t[e].pre_by_ns, t[e].cycle_ns), what);
     end
     disp_expect(int'(TBL_COUNT_ADDR), 32'(t.size()), what);
   endtask
 
   task automatic table_load(disp_entry_t t[$]);
     foreach (t[e]) begin
-      disp_write(2 * e, 32'(t[e].offset_ns));
-      disp_write(2 * e + 1, disp_w1(t[e]));
+      disp_write(4 * e, 32'(t[e].offset_ns));
+      disp_write(4 * e + 1, disp_w1(t[e]));
+      disp_write(4 * e + 2, free_by_word(t[e].res_by_ns, t[e].cycle_ns));
+      disp_write(4 * e + 3, free_by_word(t[e].pre_by_ns, t[e].cycle_ns));
     end
     disp_write(int'(TBL_COUNT_ADDR), 32'(t.size()));
   endtask
@@ -2276,12 +2303,13 @@ module tb_tt_sched;
   task automatic program_table(disp_entry_t t[$]);
     bit acked;
     logic [31:0] rdata;
+    free_by_fill(t, chain_rate, tt_len_max + 4, ccl_ps() / 1000);
     disp_write(int'(TBL_COUNT_ADDR), NUM_SCHED + 8);
     disp_expect(int'(TBL_COUNT_ADDR), NUM_SCHED, "count clamp");
     table_load(t);
     table_check(t, "shadow read-back");
-    disp_write(2 * NUM_SCHED, 32'hdead_beef);
-    disp_expect(2 * NUM_SCHED, '0, "word past the entries");
+    disp_write(4 * NUM_SCHED, 32'hdead_beef);
+    disp_expect(4 * NUM_SCHED, '0, "word past the entries");
     disp_write(int'(TBL_COUNT_ADDR) + 1, 32'h1234_5678);
     disp_expect(int'(TBL_COUNT_ADDR) + 1, '0, "word past the count");
     tbus_xfer(1, KM_TBL_DISP, 1 - CH, 0, 32'h5555_aaaa, acked, rdata);
@@ -2310,6 +2338,7 @@ module tb_tt_sched;
       x.mode = KM_TTM_SHUFFLE;
       junk.push_back(x);
     end
+    free_by_fill(junk, chain_rate, tt_len_max + 4, ccl_ps() / 1000);
     table_load(junk);
     table_check(junk, "shadow written during the walk");
     shadow_table = junk;
@@ -2318,6 +2347,7 @@ module tb_tt_sched;
   // Commit as the host interface runs it: image in the shadow bank, armed for walk cycle k, swap
   // in the cycle after that cycle's cc_pulse, the port rate switching with the bank.
   task automatic commit_table(disp_entry_t t[$], int k, km_rate_e new_rate);
+    free_by_fill(t, chain_rate, tt_len_max + 4, ccl_ps() / 1000);
     table_load(t);
     table_check(t, "commit image in the shadow bank");
     @(negedge clk);
@@ -2359,7 +2389,7 @@ module tb_tt_sched;
     host_rate = rate;
     regs.ic_dur = ic_dur;
     regs.cc_log2 = 4'(cc_log2);
-    regs.lead = 16'(lead);
+    regs.lead = 24'(lead);
     regs.hol_timeout = hol;
     for (int r = 0; r < NUM_RATE; r++) begin
       regs.launch_comp[r] = 16'(launch_comp_ns(r));
@@ -2406,8 +2436,11 @@ module tb_tt_sched;
     if (dut_empty != exp_empty)
       fail($sformatf("tt_empty counted %0d, expected %0d", dut_empty, exp_empty));
     if (dut_hol != exp_hol) fail($sformatf("hol_drop counted %0d, expected %0d", dut_hol, exp_hol));
-    if (dut_late != exp_late)
-      fail($sformatf("tt_late counted %0d, expected %0d", dut_late, exp_late));
+    if (dut_late < exp_late || dut_late > exp_late_hi)
+      fail($sformatf("tt_late counted %0d, expected %0d to %0d", dut_late, exp_late, exp_late_hi));
+    if (dut_shuf < exp_shuf || dut_shuf > exp_shuf_hi)
+      fail($sformatf("shuffle_late counted %0d, expected %0d to %0d", dut_shuf, exp_shuf,
+                     exp_shuf_hi));
     for (int a = 0; a < NUM_ADAPTER; a++)
       if (steps[a] != held_pushed[a])
         fail($sformatf(
@@ -2420,9 +2453,13 @@ module tb_tt_sched;
     exp_empty = 0;
     exp_hol   = 0;
     exp_late  = 0;
+    exp_late_hi = 0;
+    exp_shuf = 0;
+    exp_shuf_hi = 0;
     dut_empty = 0;
     dut_hol   = 0;
     dut_late  = 0;
+    dut_shuf  = 0;
     for (int a = 0; a < NUM_ADAPTER; a++) begin
       steps[a] -= held_pushed[a];
       held_pushed[a] = 0;
@@ -2557,6 +2594,7 @@ module tb_tt_sched;
     len_max = 1514;
     big_pct = 25;
     tt_len_max = 400;
+    chain_rate = KM_RATE_10G;
     program_table(t);
     start_walk();
     fork
@@ -2615,6 +2653,7 @@ module tb_tt_sched;
     len_max = 1514;
     big_pct = 40;
     tt_len_max = 200;
+    chain_rate = KM_RATE_1G;  // the port moves to 1G inside traffic
     program_table(t);
     start_walk();
     fork
@@ -2673,6 +2712,7 @@ module tb_tt_sched;
     len_max = 1514;
     big_pct = 8;
     tt_len_max = 128;
+    chain_rate = KM_RATE_100M;
     program_table(t);
     start_walk();
     fork

@@ -10,11 +10,15 @@ package tt_sched_ref_pkg;
   localparam longint PROJ_AGE_PS = 48000;  // added to the FIFO term of the projection
   localparam longint CUT_SLACK_PS = 64000;  // cut rule: start + len x 0.297 + tail + 64 ns
 
-  // One dispatch-table entry as the host writes it
+  // One dispatch-table entry as the host writes it; res_by, pre_by: the free-by times for
+  // RESERVE and PREEMPT, ns from the entry's cycle start (past the cycle: the next one), -1 none
   typedef struct {
     int         offset_ns;
     int         vl;
     km_ttmode_e mode;
+    longint     res_by_ns;
+    longint     pre_by_ns;
+    longint     cycle_ns;  // the cycle length they were computed for: selector 2 past it
   } disp_entry_t;
 
   function automatic longint byte_ps(km_rate_e rate);
@@ -124,8 +128,50 @@ package tt_sched_ref_pkg;
     endfunction
   endclass
 
+  function automatic logic [1:0] free_by_sel(longint by_ns, longint cycle_ns);
+    return by_ns < 0 ? 2'd0 : by_ns < cycle_ns ? 2'd1 : 2'd2;
+  endfunction
+
+  function automatic logic [31:0] free_by_word(longint by_ns, longint cycle_ns);
+    return by_ns < 0 ? 32'd0 : by_ns < cycle_ns ? 32'(by_ns) : 32'(by_ns - cycle_ns);
+  endfunction
+
   function automatic logic [31:0] disp_w1(disp_entry_t e);
-    return {14'd0, 2'(e.mode), 16'(e.vl)};
+    return {
+      10'd0,
+      free_by_sel(e.pre_by_ns, e.cycle_ns),
+      free_by_sel(e.res_by_ns, e.cycle_ns),
+      2'(e.mode),
+      16'(e.vl)
+    };
+  endfunction
+
+  // H[k] = off[k] at an entry of the mode, else max(off[k], H[k+1] - d), the last entry against
+  // H[0] + cycle; d = the longest TT frame (MFS, at least 64) + 28 bytes at the rate, in ns
+  function automatic void free_by_fill(ref disp_entry_t t[$], input km_rate_e rate, int mfs,
+                                       longint cycle_ns);
+    longint d = ((longint'(mfs < 64 ? 64 : mfs) + 28) * byte_ps(rate) + 999) / 1000;
+    for (int m = 0; m < 2; m++) begin
+      km_ttmode_e mode = m == 0 ? KM_TTM_RESERVE : KM_TTM_PREEMPT;
+      longint h[$];
+      longint next = -1;
+      foreach (t[k]) if (next < 0 && t[k].mode == mode) next = longint'(t[k].offset_ns) + cycle_ns;
+      foreach (t[k]) h.push_back(-1);
+      if (next >= 0)
+        for (int pass = 0; pass < 2; pass++) begin
+          for (int k = t.size() - 1; k >= 0; k--) begin
+            longint later = k == t.size() - 1 ? next : h[k+1];
+            longint off = longint'(t[k].offset_ns);
+            h[k] = t[k].mode == mode ? off : (later - d > off ? later - d : off);
+          end
+          next = h[0] + cycle_ns;
+        end
+      foreach (t[k]) begin
+        if (m == 0) t[k].res_by_ns = h[k];
+        else t[k].pre_by_ns = h[k];
+        t[k].cycle_ns = cycle_ns;
+      end
+    end
   endfunction
 
   // 60-byte PCF (destination through payload; the MAC appends the FCS), our layout
