@@ -202,9 +202,11 @@ The simulated figures are the top-level worst cases (README) with the cases' old
 of 16 and 20 ns, which shift the window by 1 ns: within ±4.2 and ±5.0 as derived. This assumes
 static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
 
-Lateness (``km_sch_late``). Every TT frame sent is queued with ``dispatch + bound``; at its done
-the MAC's start of frame (``/S/`` accepted + PATH_LAT) is compared, so a frame late for any
-reason counts, including behind a lower frame whose abort came after its FCS. RESERVE and
+Lateness (``km_sch_late``). A TT frame is late when its projected start at the decision, or the
+MAC's start of frame at its done (``/S/`` accepted + PATH_LAT), is past ``dispatch + bound``,
+whatever is in front of it: the projection covers frames pushed by the line, the MAC's start a
+lower frame whose abort came after its FCS (the projection took the abort). The projection is
+conservative by up to the pad, two words and its 48 ns, so a frame that just made it can count. RESERVE and
 PREEMPT count ``tt_late``, SHUFFLE ``shuffle_late``. ``bound`` = 16, 24, 64 ns (10G, 1G, 100M):
 the launch targets, and at 100M the silicon bound plus one MII cycle of spread in the measured
 start.

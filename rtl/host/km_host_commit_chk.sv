@@ -33,7 +33,7 @@ module km_host_commit_chk
   localparam int WORDS_W = 24;
   // count and rate words plus VL words 0-4 of every VL; table entries add to it
   localparam int FIXED_WORDS = 2 * NUM_CH + (KM_VLW_SKEW + 1) * NUM_VL + NUM_CH;
-  localparam int DISP_ENTRY_WORDS = 2;
+  localparam int DISP_ENTRY_WORDS = 4;
   localparam int ACC_ENTRY_WORDS = 4;
 
   logic [WORDS_W-1:0] words_q;

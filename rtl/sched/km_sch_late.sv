@@ -1,5 +1,5 @@
-// Lateness of TT frames from the MAC's start of frame: every TT frame sent is queued with its
-// dispatch time + launch bound, and compared at its done, whatever went in front of it.
+// Lateness of TT frames, whatever went in front: the projected start at the decision, or the
+// MAC's start of frame at its done (an abort the MAC ignored), past dispatch + launch bound.
 module km_sch_late
   import km_pkg::*;
   import km_sch_pkg::*;
@@ -10,6 +10,7 @@ module km_sch_late
     input  tcmp_t      push_t_i,       // its dispatch time
     input  km_ttmode_e push_mode_i,
     input  km_rate_e   push_rate_i,
+    input  tcmp_t      push_start_i,   // projected start on the line
     input  logic       done_vld_i,     // done of a TT frame, in send order
     input  tcmp_t      done_start_i,   // its start of frame at the PHY interface
     output logic       tt_late_o,      // RESERVE or PREEMPT past its bound
@@ -21,7 +22,8 @@ module km_sch_late
   localparam int PTR_W = $clog2(DEPTH);
 
   typedef struct packed {
-    tcmp_t deadline;  // dispatch + launch bound
+    tcmp_t deadline;   // dispatch + launch bound
+    logic  proj_late;  // the projection already put it past the deadline
     logic  shuffle;
   } late_ent_t;
 
@@ -33,12 +35,18 @@ module km_sch_late
   logic                  late;
 
   assign head = ent_q[rd_q];
-  assign late = !t_ge(head.deadline, done_start_i);
+  tcmp_t push_bound;
+  tcmp_t proj_diff;
+
+  assign late = head.proj_late || !t_ge(head.deadline, done_start_i);
+  assign push_bound = tcmp_t'(LAUNCH_BOUND_NS[push_rate_i]);
+  assign proj_diff = push_t_i + push_bound - push_start_i;  // one carry-save step, one carry chain
 
   always_ff @(posedge clk) begin
     if (push_i) begin
       ent_q[wr_q] <= '{
-          deadline: push_t_i + tcmp_t'(LAUNCH_BOUND_NS[push_rate_i]),
+          deadline: push_t_i + push_bound,
+          proj_late: proj_diff[TCMP_W-1],
           shuffle: push_mode_i == KM_TTM_SHUFFLE
       };
     end

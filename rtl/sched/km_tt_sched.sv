@@ -606,6 +606,7 @@ module km_tt_sched
       .push_t_i      (held.t),
       .push_mode_i   (held.mode),
       .push_rate_i   (held_rate),
+      .push_start_i  (proj_start),
       .done_vld_i    (txm_all_done_vld_i && txm_all_done_i.src == KM_SRC_TT),
       .done_start_i  (txm_all_done_i.start_ns[TCMP_W-1:0]),
       .tt_late_o     (evt_tt_late),
