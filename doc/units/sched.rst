@@ -205,8 +205,13 @@ static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole n
 Lateness (``km_sch_late``). A TT frame is late when its projected start at the decision, or the
 MAC's start of frame at its done (``/S/`` accepted + PATH_LAT), is past ``dispatch + bound``,
 whatever is in front of it: the projection covers frames pushed by the line, the MAC's start a
-lower frame whose abort came after its FCS (the projection took the abort). The projection is
-conservative by up to the pad, two words and its 48 ns, so a frame that just made it can count. RESERVE and
+lower frame whose abort came after its FCS (the projection took the abort). Right after an abort
+only the MAC's start is used, as the abort tail is pessimistic. The projection is conservative
+by up to the pad, two words and its 48 ns, so a frame that just made it can count.
+
+A SHUFFLE frame due while an aborted lower frame's rest still streams to the MAC (cut for a
+later PREEMPT's free-by time) waits for that stream: late behind a lower frame, as SHUFFLE
+allows, though the line may already be idle at its dispatch. RESERVE and
 PREEMPT count ``tt_late``, SHUFFLE ``shuffle_late``. ``bound`` = 16, 24, 64 ns (10G, 1G, 100M):
 the launch targets, and at 100M the silicon bound plus one MII cycle of spread in the measured
 start.

@@ -6,14 +6,15 @@ module km_sch_late
 (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic       push_i,         // a TT frame leaves for the MAC
-    input  tcmp_t      push_t_i,       // its dispatch time
+    input  logic       push_i,           // a TT frame leaves for the MAC
+    input  tcmp_t      push_t_i,         // its dispatch time
     input  km_ttmode_e push_mode_i,
     input  km_rate_e   push_rate_i,
-    input  tcmp_t      push_start_i,   // projected start on the line
-    input  logic       done_vld_i,     // done of a TT frame, in send order
-    input  tcmp_t      done_start_i,   // its start of frame at the PHY interface
-    output logic       tt_late_o,      // RESERVE or PREEMPT past its bound
+    input  tcmp_t      push_start_i,     // projected start on the line
+    input  logic       push_start_ok_i,  // not an abort's estimate, which is pessimistic
+    input  logic       done_vld_i,       // done of a TT frame, in send order
+    input  tcmp_t      done_start_i,     // its start of frame at the PHY interface
+    output logic       tt_late_o,        // RESERVE or PREEMPT past its bound
     output logic       shuffle_late_o
 );
 
@@ -46,7 +47,7 @@ module km_sch_late
     if (push_i) begin
       ent_q[wr_q] <= '{
           deadline: push_t_i + push_bound,
-          proj_late: proj_diff[TCMP_W-1],
+          proj_late: push_start_ok_i && proj_diff[TCMP_W-1],
           shuffle: push_mode_i == KM_TTM_SHUFFLE
       };
     end

@@ -598,19 +598,31 @@ module km_tt_sched
   // ---------------------------------------------------------------- lateness and events
   logic evt_tt_late;
   logic evt_shuffle_late;
+  logic line_from_abort_q;  // line_free was last set by an abort
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_from_abort_q <= 1'b0;
+    end else if (abort_go) begin
+      line_from_abort_q <= 1'b1;
+    end else if (go_held || go_lower) begin
+      line_from_abort_q <= 1'b0;
+    end
+  end
 
   km_sch_late u_late (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .push_i        (go_held && !held.is_pcf),
-      .push_t_i      (held.t),
-      .push_mode_i   (held.mode),
-      .push_rate_i   (held_rate),
-      .push_start_i  (proj_start),
-      .done_vld_i    (txm_all_done_vld_i && txm_all_done_i.src == KM_SRC_TT),
-      .done_start_i  (txm_all_done_i.start_ns[TCMP_W-1:0]),
-      .tt_late_o     (evt_tt_late),
-      .shuffle_late_o(evt_shuffle_late)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_i         (go_held && !held.is_pcf),
+      .push_t_i       (held.t),
+      .push_mode_i    (held.mode),
+      .push_rate_i    (held_rate),
+      .push_start_i   (proj_start),
+      .push_start_ok_i(!line_from_abort_q),
+      .done_vld_i     (txm_all_done_vld_i && txm_all_done_i.src == KM_SRC_TT),
+      .done_start_i   (txm_all_done_i.start_ns[TCMP_W-1:0]),
+      .tt_late_o      (evt_tt_late),
+      .shuffle_late_o (evt_shuffle_late)
   );
 
   always_comb begin
