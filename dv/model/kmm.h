@@ -159,6 +159,7 @@ typedef struct {                    /* the last frame on a channel's transmit pi
   int valid, cls, aborted, len;
   int pushed;                       /* TT: late behind a lower frame, or behind such a TT frame */
   double sof, free;                 /* start of frame; end of its IFG */
+  double pfree;                     /* the latest line end the scheduler may have projected */
 } kmm_line_t;
 
 typedef struct {                    /* receive state per VL and channel, tagged with the VL ID [R2] */
@@ -269,6 +270,7 @@ typedef struct {
   int behind;                       /* what is still on the line at dispatch: -1 nothing, else a
                                        KMM_CLS_* */
   int chain;                        /* a lower frame delayed what is in front */
+  double pstart;                    /* the latest start the scheduler may have projected */
 } kmm_tt_launch_t;
 
 typedef struct {                    /* a staged RESERVE or PREEMPT dispatch a lower frame ran across */

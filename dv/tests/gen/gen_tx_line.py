@@ -280,6 +280,39 @@ def gen_lead():
     gen_lead_edge("tx_lead_commit", 13000, 13060, "code14:0")  # COMMIT_LEAD not LEAD + 64 ns
 
 
+def gen_free_by_check():
+    """The commit check of the free-by words: an image whose RESERVE entry 2 on ch0 carries its
+    offset + 8 ns is refused (code 13, ch0, entry 2); the same tables with the right words are
+    accepted and run."""
+    c = ResvCase("tx_free_by_check", "Commit refused: a RESERVE free-by word off by 8 ns")
+    cc = 50000
+    setup(c, "10G", cc, 1300)
+    c.reg("commit_lead", 20000)
+    entries = [(5000, "shuffle"), (5070, "shuffle"), (5140, "reserve"), (20000, "preempt"),
+               (30000, "shuffle"), (30100, "reserve")]
+
+    def tables():
+        for i, (off, mode) in enumerate(entries):
+            for ch in range(2):
+                c.disp(ch, off + 40 * ch, 1 + i, mode)
+
+    for i in range(len(entries)):
+        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
+    tables()
+    c.lines.append("bank 1")
+    tables()
+    c.lines.append("bank -")
+    c.lines.append("commit 10000 1 2 nextbad0:2")
+    c.lines.append(f"commit {cc + 10000} 1 3 ok")
+    end = 5 * cc
+    c.opt("max_cycles", (end + 2000000) // 2)
+    c.opt("expect_abort", 3)
+    for i in range(len(entries)):
+        c.load("tt", 1 + i, 59, cc, 1000 + 100 * i, end)
+    c.load_be(3, 1514, 1514, 1500, end)
+    c.write()
+
+
 def gen_lead_edge(name, lead, commit_lead, verdict):
     """Commit refused with code 14: lead just under the 100 Mbit/s bound, or COMMIT_LEAD not above
     lead; then a commit of table set 2 (ch1 at 1G, lead covering it) is judged."""
@@ -315,6 +348,7 @@ def main():
     gen_ifg()
     gen_bag_commit()
     gen_lead()
+    gen_free_by_check()
     return 0
 
 
