@@ -45,13 +45,23 @@ Not covered by a project test
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
-* unit_tt_sched on seeds 3/9 (not the make test seeds 5/15) fails one check: a PREEMPT frame
-  pushed 250 ns ahead of its projected start; the bench's upper projection rounds differently
-  from the whole-ns rule, and the bench before this round's PCF changes fails the same way.
-  Not diagnosed further.
+
+* Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
+  32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
+  was late, so the case was not produced at the top level.
 
 Weaknesses
 ----------
+
+* Testbench: the TT start window behind another TT frame allows its line end plus the lane
+  pad only when no lower frame delayed the frame in front; lateness counters are range-checked
+  between the frames surely late at the pins and those the scheduler's projection chain (lane
+  pad, two words, 48 ns, a cut frame's rest at one beat a cycle) may put late. PATH_LAT stays at
+  its reset value 0 in every top-level test.
+* ``km_sch_late`` takes a frame's start from ``/S/`` accepted by the PHY + PATH_LAT; a held
+  frame's /S/ waits in the PHY FIFO behind the frame on the line, so that start can precede the
+  pins (seen before the projection term was added: shuffle_late 3 where 13 frames were late at
+  the pins, tb_tx_resv_mix_10g).
 
 * ``km_tt_sched``: the free-by times of the dispatch entries are the host's; the commit check
   proves their chain with minimum frames only (the VL table, with MFS, follows the dispatch

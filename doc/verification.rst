@@ -246,6 +246,30 @@ in one cluster (80 ns apart at 10G, 720 ns at 1G), RC VLs of 1,518-byte frames a
 10,240 TT frames sent and at least 10,000 measured (``opt measure_min``), and 90 % offered
 (``opt load_min``).
 
+Runs (bench, seeds as in ``tx_line.mk``). Before the free-by guards, the 24-bit lead, the
+lateness counters, the BAG rule and the commit checks:
+
+* tb_tx_resv_hole failed: 131 BE frames ran across RESERVE dispatches (up to 1.2 us), 173 TT
+  frames outside their window; tt_late 474 where the model had 87 and shuffle_late 0 (433).
+* tb_tx_resv_mix_10g, _1g and _100m failed: RESERVE and PREEMPT frames up to 1.9 us late behind
+  TT frames that a lower frame had delayed; at 100M also lower frames across RESERVE dispatches.
+* tb_tx_late failed on shuffle_late (0, model 30); tb_tx_bag_commit: the RC frame 1.85 ms before
+  max(last release + new BAG, arrival); tb_tx_lead_100m: TT frames staged 64.5 us ahead (the
+  16-bit lead); tb_tx_lead_short: the 100M commit armed and switched (no code 14).
+* tb_tx_ifg_dic failed: 2,300 back-to-back gaps all of 11 bytes (mean 11.0), the deficit never
+  carried.
+
+After: tb_tx_resv_hole, tb_tx_resv_mix_10g, _1g, _100m, tb_tx_late, tb_tx_late_cut,
+tb_tx_bag_commit, tb_tx_lead_100m, tb_tx_lead_short, tb_tx_lead_edge and tb_tx_lead_commit
+pass. tb_tx_late_cut's 32 phases show no PREEMPT frame late: an abort that comes after the FCS
+was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of the line offered,
+84.3 % busy; tb_tx_tt_10g: 3.3 ns (p99) over 10,240 frames, 97.8 % offered, 94.7 % busy.
+Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
+mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
+tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
+tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s, tb_tx_tt_1g 450 s: about 40 CPU-minutes together,
+20 minutes of the CI run on 2 cores.
+
 Receive, synchronization and commit tests
 -----------------------------------------
 
