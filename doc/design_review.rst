@@ -288,4 +288,4 @@ them then). Each held for the plan; the fix is in the design and the specificati
        passed at 100M though the guard needs 123,692.
      - Code 14 when ``LEAD <=`` (MAX_FRAME + 8 + 12 + 8 pad) byte times + 12 ns: 1,249 /
        12,380 / 123,692 ns. MAX_FRAME is the transmit MAC's limit (tag included).
-     - none yet (a commit with LEAD just below the bound)
+     - tb_tx_lead_short (refused at 100M, accepted at 1G), tb_tx_lead_100m (130 µs accepted)

@@ -38,8 +38,8 @@ Not covered by a project test
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
 * Diagnostic frame and interrupts: no top-level test.
-* Commit code 14 (LEAD against the longest frame at the shadow rate, COMMIT_LEAD against LEAD)
-  and code 13 on each of its rules: no project test yet.
+* Commit code 14's COMMIT_LEAD rule (the LEAD rule is tb_tx_lead_short) and code 13 on each of
+  its rules: no project test yet.
 * The shaper's BAG taken from the last release across a commit that changes it: no project
   test yet.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
@@ -59,8 +59,12 @@ Weaknesses
   make a RESERVE or PREEMPT frame late. A PCF between a free-by time and its RESERVE entry is
   not in the chain.
 * ``km_tt_sched``: after an abort the projection is up to about 1 µs pessimistic at 1 Gbit/s and
-  100 Mbit/s (``tt_late`` is counted from the MAC's start of frame, so this only costs line
-  time).
+  100 Mbit/s; lateness after an abort is judged on the MAC's start of frame only, which reads
+  /S/ into the PHY plus PATH_LAT and so misses a PHY FIFO backlog: a frame just late there can
+  go uncounted.
+* ``km_tt_sched``: a SHUFFLE frame due while an aborted lower frame's rest still streams to the
+  MAC waits for that stream (about 0.4 µs at 1 Gbit/s for a 1,514-byte frame) although the line
+  may be idle.
 * ``km_tt_sched``: the 100 Mbit/s launch error is derived (±21 ns), not measured at the top
   level.
 * ``km_tt_sched``: the projection across a port-rate change is not specified; the lane-alignment
