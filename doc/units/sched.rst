@@ -270,7 +270,7 @@ km_rc_shaper
                        └─ queue ──────┼─► output FIFO (4, credits) ─► buf release / drop
   sweep: VL 0, 1, .. NUM_VL−1 ────────┘
 
-``km_rcs_tbl`` holds the BAG and depth RAMs and the table bus.
+``km_rcs_tbl`` holds the BAG and depth RAMs and the table bus, ``km_rcs_out`` the output FIFO and its credits.
 
 =========== ==================== ===================================================
 RAM         indexed by           contents

@@ -13,4 +13,5 @@ rtl/sched/km_sch_tx.sv
 rtl/sched/km_sch_hol.sv
 rtl/sched/km_tt_sched.sv
 rtl/sched/km_rcs_tbl.sv
+rtl/sched/km_rcs_out.sv
 rtl/sched/km_rc_shaper.sv

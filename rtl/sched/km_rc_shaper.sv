@@ -1,6 +1,7 @@
 // Rate-constrained shaper: per-VL RC queues with depth limits and the BAG eligibility sweep.
 module km_rc_shaper
   import km_pkg::*;
+  import km_sch_pkg::*;
 (
     input  logic         clk,
     input  logic         rst_n,
@@ -32,15 +33,12 @@ module km_rc_shaper
   //                                                               pace, release
   //   enq u              R state, depth      D1 register          D2 merge,   W state, link,
   //                                                               full?       drop
-  localparam int TW = TCMP_W;
   localparam int CNT_W = 8;  // per-VL queue count, limit rc_depth <= 255
   localparam int BAG_W = 32;
   localparam int OUT_DEPTH = 4;
-  localparam int OUT_W = $clog2(OUT_DEPTH);
-  localparam int CRED_W = OUT_W + 1;
+  localparam int CRED_W = $clog2(OUT_DEPTH) + 1;
   localparam logic [VL_W-1:0] VL_LAST = VL_W'(NUM_VL - 1);
 
-  typedef logic [TW-1:0] tcmp_t;
 
   typedef struct packed {
     km_cell_t         head;
@@ -66,16 +64,10 @@ module km_rc_shaper
     logic       drop;
   } out_t;
 
-  function automatic logic t_ge(tcmp_t a, tcmp_t b);
-    tcmp_t diff;
-    diff = a - b;
-    return ~diff[TW-1];
-  endfunction
-
   tcmp_t now;
   logic  active;
   logic  phase_odd_q;
-  assign now    = time_all_time_i.ns[TW-1:0];
+  assign now    = time_all_time_i.ns[TCMP_W-1:0];
   assign active = host_all_bank_i.active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -185,49 +177,33 @@ module km_rc_shaper
   );
 
   // ---------------------------------------------------------------- output FIFO and credits
-  // Credits count free entries less reservations: a sweep step reserves at its decision, an
-  // arriving descriptor at acceptance (it may be a drop) and returns it when it is queued.
-  out_t              out_mem_q       [OUT_DEPTH];
-  logic [ OUT_W-1:0] out_wptr_q;
-  logic [ OUT_W-1:0] out_rptr_q;
-  logic [CRED_W-1:0] out_used_q;
-  logic [CRED_W-1:0] credit_q;
+  logic [CRED_W-1:0] credit;
+  logic [CRED_W-1:0] out_used;
   logic              out_push;
   out_t              out_push_data;
-  logic              out_pop;
   logic              cred_take_enq;
   logic              cred_take_sweep;
   logic              cred_give_enq;
 
-  assign out_pop            = (out_used_q != '0) && buf_shp_rel_rdy_i;
-  assign shp_buf_rel_vld_o  = out_used_q != '0;
-  assign shp_buf_rel_o      = out_mem_q[out_rptr_q].desc;
-  assign shp_buf_rel_drop_o = out_mem_q[out_rptr_q].drop;
-
-  always_ff @(posedge clk) begin
-    if (out_push) begin
-      out_mem_q[out_wptr_q] <= out_push_data;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_wptr_q <= '0;
-      out_rptr_q <= '0;
-      out_used_q <= '0;
-      credit_q   <= CRED_W'(OUT_DEPTH);
-    end else begin
-      if (out_push) begin
-        out_wptr_q <= out_wptr_q + OUT_W'(1);
-      end
-      if (out_pop) begin
-        out_rptr_q <= out_rptr_q + OUT_W'(1);
-      end
-      out_used_q <= out_used_q + CRED_W'(out_push) - CRED_W'(out_pop);
-      credit_q <= credit_q - CRED_W'(cred_take_enq) - CRED_W'(cred_take_sweep)
-                + CRED_W'(cred_give_enq) + CRED_W'(out_pop);
-    end
-  end
+  km_rcs_out #(
+      .DEPTH (OUT_DEPTH),
+      .CRED_W(CRED_W)
+  ) u_out (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_i      (out_push),
+      .push_desc_i (out_push_data.desc),
+      .push_drop_i (out_push_data.drop),
+      .take_enq_i  (cred_take_enq),
+      .take_sweep_i(cred_take_sweep),
+      .give_enq_i  (cred_give_enq),
+      .credit_o    (credit),
+      .used_o      (out_used),
+      .rel_vld_o   (shp_buf_rel_vld_o),
+      .rel_rdy_i   (buf_shp_rel_rdy_i),
+      .rel_o       (shp_buf_rel_o),
+      .rel_drop_o  (shp_buf_rel_drop_o)
+  );
 
   // ---------------------------------------------------------------- forwarding of queue writes
   // A read at cycle t sees writes up to t-1; at its D2 stage (t+2) the writes of cycles t, t+1
@@ -275,20 +251,6 @@ module km_rc_shaper
     return ram;
   endfunction
 
-  // sign of a - b - c: one carry-save step and one carry chain, wrap-safe like t_ge
-  function automatic logic t_ge_sum(tcmp_t a, tcmp_t b, tcmp_t c);
-    tcmp_t diff;
-    diff = a - b - c;
-    return ~diff[TW-1];
-  endfunction
-
-  // sign of a + b - c
-  function automatic logic t_ge_add(tcmp_t a, tcmp_t b, tcmp_t c);
-    tcmp_t diff;
-    diff = a + b - c;
-    return ~diff[TW-1];
-  endfunction
-
   // ---------------------------------------------------------------- sweep
   logic       [ VL_W-1:0] sweep_idx_q;
   logic                   pass_new_q;
@@ -334,7 +296,7 @@ module km_rc_shaper
   assign sweep_rd = !init_q && !phase_odd_q;
   // The sweep steps on only with an output credit, so the step judged at D2 never stalls: an
   // enqueue takes a credit only when two are left. Without one the VL is read again.
-  assign s1_step  = s1_vld_q && (credit_q != '0);
+  assign s1_step  = s1_vld_q && (credit != '0);
 
   // A pass judges eligibility against the time at its start, so one pass releases its
   // eligible VLs in ascending index [T10].
@@ -460,7 +422,7 @@ module km_rc_shaper
   vlq_t                   ed_qnew;
 
   // Even phase means the enqueue read lands on the odd cycle; two credits keep the sweep's.
-  assign shp_buf_desc_rdy_o = !init_q && phase_odd_q && (credit_q >= CRED_W'(2));
+  assign shp_buf_desc_rdy_o = !init_q && phase_odd_q && (credit >= CRED_W'(2));
   assign enq_fire = buf_shp_desc_vld_i && shp_buf_desc_rdy_o;
   assign cred_take_enq = enq_fire;
 

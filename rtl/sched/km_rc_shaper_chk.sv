@@ -84,8 +84,8 @@ bind km_rc_shaper km_rc_shaper_chk u_chk (
     .shp_buf_rel_o     (shp_buf_rel_o),
     .shp_buf_rel_drop_o(shp_buf_rel_drop_o),
     .out_push          (out_push),
-    .out_used_q        (out_used_q),
-    .credit_q          (credit_q),
+    .out_used_q        (out_used),
+    .credit_q          (credit),
     .sd_release        (sd_release),
     .init_q            (init_q),
     .phase_odd_q       (phase_odd_q)

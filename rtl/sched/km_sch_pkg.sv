@@ -56,6 +56,19 @@ package km_sch_pkg;
     return ~diff[TCMP_W-1];
   endfunction
 
+  // sign of a - b - c and of a + b - c: one carry-save step and one carry chain each
+  function automatic logic t_ge_sum(tcmp_t a, tcmp_t b, tcmp_t c);
+    tcmp_t diff;
+    diff = a - b - c;
+    return ~diff[TCMP_W-1];
+  endfunction
+
+  function automatic logic t_ge_add(tcmp_t a, tcmp_t b, tcmp_t c);
+    tcmp_t diff;
+    diff = a + b - c;
+    return ~diff[TCMP_W-1];
+  endfunction
+
   function automatic guard_t guard_min(guard_t a, guard_t b);
     if (!a.vld || (b.vld && !t_ge(b.t, a.t))) begin
       return b;
