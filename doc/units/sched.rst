@@ -49,7 +49,8 @@ commit armed after the fetch) is fetched again. The walk starts with the communi
 after run (``cc_valid``, ``en``, ``ch_en``) rises and stays at most one cycle ahead of time.
 Dispatch time = cycle start + offset, on 40 bits; the free-by times likewise, from the next
 cycle's start for selector 2. RAM outputs are registered before the adds. Between a take and
-the next fetch the walk keeps presenting the last entry's free-by times (a lower bound).
+the next fetch the walk keeps presenting the last entry's free-by times (a lower bound); an
+empty table clears them.
 
 Free-by times. A lower frame that crosses a SHUFFLE or PREEMPT dispatch pushes that TT frame,
 which may push the next, up to a RESERVE. So each entry carries, per guarded mode, the time by
@@ -83,7 +84,11 @@ Staging. When ``now + lead >= dispatch`` the entry is staged if ``sync_ok`` (els
 TT pop in flight, a hit becomes a held frame, a miss is counted ``tt_empty``. PCF slots enter
 when no pop is in flight and at least two held entries are free, so a TT entry can always stage.
 
-Decision, in any idle cycle once guards have settled for 6 cycles after the last change:
+Decision, in any idle cycle once guards have settled for 6 cycles after the last change that can
+move a guard earlier (an insert into the held list, a frame start or abort, a rate, next-IN or
+commit change, free-by times cleared or refetched from the other bank). The walk's steps and a
+missed pop only move guards later, so a run of empty dispatch slots does not hold decisions off;
+a newly fetched entry only holds a held head back for two cycles, until ``held_blocked`` sees it:
 
 ==== ==================================================================================
 1    held head, if no earlier or equal TT entry is still pending and it is due:

@@ -24,7 +24,7 @@ module km_sch_walk
     // free-by times of the current entry, kept from the last one between entries
     output km_sch_pkg::guard_t ent_res_o,
     output km_sch_pkg::guard_t ent_pre_o,
-    output logic               grd_chg_o         // the kept free-by times were cleared
+    output logic               grd_chg_o         // free-by times cleared, or of the other bank
 );
 
   import km_sch_pkg::*;
@@ -138,6 +138,7 @@ module km_sch_walk
   guard_t                   ent_res_q;
   guard_t                   ent_pre_q;
   logic                     grd_chg_q;
+  logic                     refetch_q;  // fetched again after a bank change
   // RAM outputs, registered before the adds
   logic        [ OFF_W-1:0] off_d_q;
   logic        [INFO_W-1:0] info_d_q;
@@ -195,6 +196,7 @@ module km_sch_walk
       ent_res_q  <= '0;
       ent_pre_q  <= '0;
       grd_chg_q  <= 1'b0;
+      refetch_q  <= 1'b0;
       off_d_q    <= '0;
       info_d_q   <= '0;
       res_d_q    <= '0;
@@ -219,8 +221,16 @@ module km_sch_walk
           if (walk_rd) begin
             ent_bank_q <= walk_bank;
             state_q    <= W_DATA;
-          end else if (cc_may_advance) begin
-            state_q <= W_NEXT_CC;
+          end else begin
+            if (idx_q == '0 && (ent_res_q.vld || ent_pre_q.vld)) begin
+              // an empty table: nothing later to guard
+              ent_res_q <= '0;
+              ent_pre_q <= '0;
+              grd_chg_q <= 1'b1;
+            end
+            if (cc_may_advance) begin
+              state_q <= W_NEXT_CC;
+            end
           end
         end
         W_DATA: begin
@@ -237,6 +247,9 @@ module km_sch_walk
           ent_mode_q <= km_ttmode_e'(info_d_q[VL_W+:MODE_W]);
           ent_res_q  <= free_by(res_sel, res_d_q, base_q, base_next_q);
           ent_pre_q  <= free_by(pre_sel, pre_d_q, base_q, base_next_q);
+          // an entry of the other bank may guard earlier than the one it replaces
+          grd_chg_q  <= refetch_q;
+          refetch_q  <= 1'b0;
           state_q    <= W_HOLD;
         end
         W_HOLD: begin
@@ -246,15 +259,12 @@ module km_sch_walk
             state_q   <= W_FETCH;
           end else if (walk_bank != ent_bank_q) begin
             ent_vld_q <= 1'b0;
+            refetch_q <= 1'b1;
             state_q   <= W_FETCH;
           end
         end
         W_NEXT_CC: begin
-          // the last entry's times belong to the cycle left; its frame, if not yet sent, still
-          // carries them, and the settle count covers the fetch of the next entry
-          ent_res_q <= '0;
-          ent_pre_q <= '0;
-          grd_chg_q <= 1'b1;
+          // the last entry's times stay until the next cycle's first entry replaces them
           base_q    <= base_q + cc_len_q;
           walk_cc_q <= walk_cc_q + 32'd1;
           idx_q     <= '0;

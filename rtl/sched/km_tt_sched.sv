@@ -401,18 +401,27 @@ module km_tt_sched
   logic              settled;
   logic              ent_vld_d_q;
   logic              armed_d_q;
+  logic              pop_hit;
+  logic              ent_new;  // the walk's entry is new to held_blocked
+  logic              ent_new_q;
 
-  assign dirty = ins_vld_q || go_held || go_lower || go_drop || ent_take || pop_done ||
-                 (ent_vld != ent_vld_d_q) || ent_grd_chg || rate_chg || abort_go || next_in_chg ||
-                 (host_all_bank_i.armed != armed_d_q);
-  assign settled = (dirty_q == '0) && !ins_vld_q && !ent_take && !pop_done;
+  // The walk's and a missed pop's changes only move guards later, so a run of empty dispatch
+  // slots does not hold decisions off; a newly fetched entry only blocks a held head for the
+  // cycles until held_blocked has seen it (a PCF at the same time goes after it [T4]).
+  assign pop_hit = pop_done && buf_sch_ttpop_rsp_i.hit;
+  assign dirty = ins_vld_q || go_held || go_lower || go_drop || pop_hit || ent_grd_chg ||
+                 rate_chg || abort_go || next_in_chg || (host_all_bank_i.armed != armed_d_q);
+  assign settled = (dirty_q == '0) && !ins_vld_q && !pop_hit;
+  assign ent_new = (ent_vld && !ent_vld_d_q) || ent_new_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dirty_q     <= '1;
       ent_vld_d_q <= 1'b0;
       armed_d_q   <= 1'b0;
+      ent_new_q   <= 1'b0;
     end else begin
+      ent_new_q   <= ent_vld && !ent_vld_d_q;
       dirty_q     <= {dirty_q[SETTLE-2:0], dirty};
       ent_vld_d_q <= ent_vld;
       armed_d_q   <= host_all_bank_i.armed;
@@ -443,7 +452,7 @@ module km_tt_sched
   logic [NUM_LOWER-1:0] lower_ok;
   logic [NUM_LOWER-1:0] hol_drop_ok;
 
-  assign held_ready = held_vld && !held_blocked && launch_room;
+  assign held_ready = held_vld && !held_blocked && !ent_new && launch_room;
   // A held frame leaves only when due, so an idle line stays open for lower frames until
   // then; a RESERVE one also once no minimum lower frame fits before it. SHUFFLE, PREEMPT and
   // PCF heads, once due, go ahead of any lower frame not yet started.
