@@ -38,10 +38,9 @@ Not covered by a project test
   armed before the previous settle pass ends, random traffic across a commit: not in the buffer
   unit bench.
 * Diagnostic frame and interrupts: no top-level test.
-* Commit code 14's COMMIT_LEAD rule (the LEAD rule is tb_tx_lead_short) and code 13 on each of
-  its rules: no project test yet.
-* The shaper's BAG taken from the last release across a commit that changes it: no project
-  test yet.
+* Commit code 13: only a RESERVE entry's own free-by word is tested (tb_tx_free_by_check), not
+  the selector rules or the chain bound of other entries. Code 14 is tested on LEAD
+  (tb_tx_lead_short, tb_tx_lead_edge) and on COMMIT_LEAD (tb_tx_lead_commit).
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
