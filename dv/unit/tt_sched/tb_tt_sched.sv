@@ -75,6 +75,7 @@ module tb_tt_sched;
     bit             cs_slot;
     bit             slot_late;
     longint         disp_ps;
+    longint         proj_up_ps;  // latest projected start at its push
     longint         h_res_ps = NEVER_PS;  // free-by times of its entry
     longint         h_pre_ps = NEVER_PS;
     km_ttmode_e     mode;
@@ -905,9 +906,10 @@ module tb_tt_sched;
     return lmax(proj.free_ps, fifo_term(r, 0));
   endfunction
 
-  // lateness as the scheduler counts it (units/sched.rst): start of frame past dispatch + 16, 24,
-  // 64 ns, RESERVE and PREEMPT tt_late, SHUFFLE shuffle_late; the done carries the start in
-  // whole ns, so within 2 ns of the bound either count holds
+  // lateness as the scheduler counts it (units/sched.rst): start of frame, or the projected start
+  // at the push, past dispatch + 16, 24, 64 ns; RESERVE and PREEMPT tt_late, SHUFFLE
+  // shuffle_late. Surely when the start at the pins is; possibly when the upper bound of the
+  // projection is, or the start within the 2 ns the done's whole-ns start leaves open
   task automatic late_expect(tb_frame f, longint ts, int a);
     longint bound = a == 0 ? 16000 : a == 1 ? 24000 : 64000;
     longint amb = 2000;
@@ -916,7 +918,7 @@ module tb_tt_sched;
       if (shuf) exp_shuf++;
       else exp_late++;
     end
-    if (ts > f.disp_ps + bound - amb) begin
+    if (ts > f.disp_ps + bound - amb || f.proj_up_ps > f.disp_ps + bound) begin
       if (shuf) exp_shuf_hi++;
       else exp_late_hi++;
       tr("expect lateness");
@@ -1024,6 +1026,7 @@ module tb_tt_sched;
     proj_up.free_ps = s + dur_hi_ps(r, len);
     s = f.is_pcf ? f.launch_hi_ps : lmax(start_ns_up(r), f.disp_ps);
     proj_ns.free_ps = s + ceil_ns(dur_hi_ps(r, len));
+    f.proj_up_ps = s;  // the latest start the scheduler may have projected at this push
     proj_owner = null;
   endtask
 
