@@ -10,7 +10,9 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
+  2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
+  start, so the deficit is never repaid and the average IFG stays below 12 bytes.
 
 Not built or not run
 --------------------
