@@ -264,6 +264,17 @@ tb_tx_bag_commit, tb_tx_lead_100m, tb_tx_lead_short, tb_tx_lead_edge and tb_tx_l
 pass. tb_tx_late_cut's 32 phases show no PREEMPT frame late: an abort that comes after the FCS
 was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of the line offered,
 84.3 % busy; tb_tx_tt_10g: 3.3 ns (p99) over 10,240 frames, 97.8 % offered, 94.7 % busy.
+tb_tx_free_by_check passes (code 13, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
+fails (``known_failures.txt``).
+
+unit_tt_sched follows the four-word entries: the bench computes each table's free-by times
+(its longest TT frame at the slowest rate the table runs at), writes and reads back four words
+per entry, takes the RESERVE guard and the PREEMPT cut rule from the free-by times of every
+entry not yet sent, and gives each done the frame's start at its PHY model in whole ns; tt_late
+and shuffle_late are range-checked between the frames late at the pins and those whose upper
+projected start at the push is late. It runs seed 5 with a second pass on seed 15
+(unit_tt_sched) and seeds 1-4 and 6-11 (unit_tt_sched_s1 ...), one build.
+
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
 tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
