@@ -96,11 +96,13 @@ tb_rx_vl           bench 10G    TT/RC from peers on both channels: first-valid-w
                                 RC (GCRA), SN jump past MCFL, MFS, unknown VL and tag mismatch,
                                 FCS, runt, oversize, PHY error, PAUSE, station filter, broadcast,
                                 PCF of another domain, /S/ on lane 4
-tb_tx_tt_10g       bench 10G    free-running role, reservation mode: 16 TT VLs on both
-                                channels, 10,080 TT frames under 4 RC VLs at BAG and random BE
-                                near line rate; MEASURED start-of-frame error (target 16 ns)
-tb_tx_tt_1g        bench 1G     as above, 16 TT VLs 850 ns apart in a 20 us cycle, 10,016 TT
-                                frames (target 24 ns)
+tb_tx_tt_10g       bench 10G    free-running role, reservation mode: 32 TT VLs 80 ns apart on
+                                both channels, 10,240 TT frames under 4 RC VLs of 1,518-byte
+                                frames at BAG and 1,514-byte and random BE, 97.8 % offered;
+                                MEASURED start-of-frame error (target 16 ns), at least 10,000
+                                frames required
+tb_tx_tt_1g        bench 1G     as above, 32 TT VLs 720 ns apart in a 40 us cycle, 2 RC VLs,
+                                10,240 TT frames, 97.9 % offered (target 24 ns)
 tb_tx_tt_100m      bench 100M   as above, 4 TT VLs, 64 frames (checked at 42 ns: no stated
                                 target)
 tb_sync_sc         bench 10G    SC role, two peer SMs (IN every 20 us, 10 ns apart) through
@@ -263,7 +265,9 @@ After: tb_tx_resv_hole, tb_tx_resv_mix_10g, _1g, _100m, tb_tx_late, tb_tx_late_c
 tb_tx_bag_commit, tb_tx_lead_100m, tb_tx_lead_short, tb_tx_lead_edge and tb_tx_lead_commit
 pass. tb_tx_late_cut's 32 phases show no PREEMPT frame late: an abort that comes after the FCS
 was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of the line offered,
-84.3 % busy; tb_tx_tt_10g: 3.3 ns (p99) over 10,240 frames, 97.8 % offered, 94.7 % busy.
+84.3 % busy; tb_tx_tt_10g passes: 3.3 ns over 10,240 frames, 97.8 % offered, 94.7 % busy
+(before the scheduler stopped restarting its settle count on guard changes that move a guard
+later, the entry after a run of empty slots left 67 and 73 ns late).
 tb_tx_free_by_check passes (code 13, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
 fails (``known_failures.txt``).
 
@@ -278,8 +282,8 @@ projected start at the push is late. It runs seed 5 with a second pass on seed 1
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
 tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
-tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s, tb_tx_tt_1g 450 s: about 40 CPU-minutes together,
-20 minutes of the CI run on 2 cores.
+tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18), tb_tx_tt_1g 450 s: about 40
+CPU-minutes together, 20 minutes of the CI run on 2 cores.
 
 Receive, synchronization and commit tests
 -----------------------------------------
