@@ -103,34 +103,29 @@ module km_tt_sched_chk
   guard_t                 commit_bnd_prev_q;
   tcmp_t  [NUM_LOWER-1:0] end_prev_q;
   logic   [NUM_LOWER-1:0] restart_prev_q;
-  guard_t                 guard_res_prev_q;
-  guard_t                 guard_all_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_bnd_prev_q <= '0;
       end_prev_q        <= '0;
       restart_prev_q    <= '0;
-      guard_res_prev_q  <= '0;
-      guard_all_prev_q  <= '0;
     end else begin
       commit_bnd_prev_q <= commit_bnd;
       end_prev_q        <= end_all;
       restart_prev_q    <= restart;
-      guard_res_prev_q  <= guard_res;
-      guard_all_prev_q  <= guard_all;
     end
   end
 
   // No lower frame starts inside a reservation guard (all guards for a restarted frame), with
-  // the projection the fit was computed from: an idle line's projection moves on by the cycle
-  // in between, which the projection's latency allowance covers.
+  // the projection and the guard the fit was computed from (the adjusted guard is registered
+  // beside the fit): an idle line's projection moves on by the cycle in between, which the
+  // projection's latency allowance covers. Guards may move later between decisions.
   a_guard :
   assert property (@(posedge clk) disable iff (!rst_n)
-    go_lower |-> (restart_prev_q[pick] ? (!guard_all_prev_q.vld || t_ge(
-      guard_all_prev_q.t, end_prev_q[pick]
-  )) : (!guard_res_prev_q.vld || t_ge(
-      guard_res_prev_q.t, end_prev_q[pick]
+    go_lower |-> (restart_prev_q[pick] ? (!guard_all.vld || t_ge(
+      guard_all.t, end_prev_q[pick]
+  )) : (!guard_res.vld || t_ge(
+      guard_res.t, end_prev_q[pick]
   ))))
   else $error("km_tt_sched: lower frame started inside a reservation guard");
 
