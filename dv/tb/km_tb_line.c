@@ -13,7 +13,7 @@ static uint64_t crossed[KMM_MAX_CH];
  * bound plus one MII cycle (units/sched.rst, lateness) */
 static const double late_bound[KMM_NUM_RATE] = {16.0, 24.0, 64.0};
 static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
-static uint64_t load_min;     /* opt load_min: percent of the line busy from first to last TT */
+static uint64_t load_min;     /* opt load_min: percent of the line the stimulus offers */
 
 static struct {
   double first_tt, last_tt, busy, busy_at_last_tt;
@@ -27,6 +27,26 @@ static void account(int ch, int rate, int cls, double sof, int len) {
     util[ch].busy_at_last_tt = util[ch].busy;
   }
   util[ch].busy += kmm_line_ns(rate, len);
+}
+
+/* line time the host frames of the case ask of channel ch over the stimulus, percent: frames
+ * with VL padding, SN and FCS (BE: MAC padding and FCS), preamble and IFG */
+static double offered_load(int ch) {
+  const kmm_cfg_t *c = &tb.cfg;
+  double ns = 0.0;
+  for (int i = 0; i < tb.nhost; i++) {
+    const tb_host_frame_t *h = &tb.host[i];
+    int mask, len;
+    if (h->cls == KMM_CLS_BE) {
+      mask = h->channel;
+      len = (h->f.len < 60 ? 60 : h->f.len) + 4;
+    } else {
+      mask = h->channel < c->num_vl ? c->vl[h->channel].mask : 0;
+      len = (h->f.len < KMM_VL_PAD ? KMM_VL_PAD : h->f.len) + 1 + 4;
+    }
+    if (mask >> ch & 1) ns += kmm_line_ns(c->rate[ch], len);
+  }
+  return tb.last_stim ? 100.0 * ns / (double)tb.last_stim : 0.0;
 }
 
 /* opt ifg_check <gaps>: back-to-back TT frames at 10 Gbit/s average an IFG of 12 bytes; the
@@ -48,12 +68,22 @@ int tb_line_opt(const char *name, uint64_t v) {
   return 1;
 }
 
+/* start of frame in simulation time of the frame at the pins and of the one before, per channel:
+ * the PHY clock's own edges, where the block's time carries the time base's interpolation */
+static double sim_sof[KMM_MAX_CH][2];
+
+void tb_line_sim_sof(int ch, double sof_sim) {
+  sim_sof[ch][1] = sim_sof[ch][0];
+  sim_sof[ch][0] = sof_sim;
+}
+
 /* the gap in bytes before a TT frame that follows a TT frame on ch0 at 10 Gbit/s; a longer idle
  * than the largest DIC gap ends the run */
-static void ifg_sample(int ch, int rate, const kmm_line_t *l, double sof) {
+static void ifg_sample(int ch, int rate, const kmm_line_t *l) {
   if (!ifg.need || ch != 0 || rate != KMM_RATE_10G) return;
   double b = (double)kmm_byte_time_ps(rate) / 1000.0;
-  int gap = l->valid ? (int)lround((sof - l->sof) / b) - KMM_PREAMBLE - l->len : 1 << 30;
+  double sof = sim_sof[ch][0];
+  int gap = l->valid ? (int)lround((sof - sim_sof[ch][1]) / b) - KMM_PREAMBLE - l->len : 1 << 30;
   if (!l->valid || l->cls != KMM_CLS_TT || gap > KMM_IFG + TB_DIC_MAX) {
     ifg.in_run = 0;
     ifg.deficit = 0;
@@ -69,8 +99,8 @@ static void ifg_sample(int ch, int rate, const kmm_line_t *l, double sof) {
   if (ifg.deficit < 0) ifg.deficit = 0;
   if (ifg.deficit > ifg.worst_deficit) ifg.worst_deficit = ifg.deficit;
   if (ifg.deficit > TB_DIC_MAX)
-    tb_error("IFG: ch%d TT frame at %.1f ns after a %d-byte gap owes %d idle bytes, the deficit "
-             "idle count allows %d", ch, sof, gap, ifg.deficit, TB_DIC_MAX);
+    tb_error("IFG: ch%d TT frame at %.1f ns (simulation) after a %d-byte gap owes %d idle bytes, "
+             "the deficit idle count allows %d", ch, sof, gap, ifg.deficit, TB_DIC_MAX);
 }
 
 /* an RC or BE frame (aborted or whole) ended at the pins */
@@ -101,7 +131,7 @@ int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const
   kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], late_bound[rate], &x);
   double d = sof - (double)e->t_min;
   if (e->mode == KMM_TTM_SHUFFLE) tb_txchk_tt_shuffle_ok(ch, vl, e->t_min, d, rate);  // statistics
-  ifg_sample(ch, rate, &es->line[ch], sof);
+  ifg_sample(ch, rate, &es->line[ch]);
   account(ch, rate, KMM_CLS_TT, sof, f->len);
   kmm_line_frame(es, ch, rate, KMM_CLS_TT, sof, f->len, 0);
   es->line[ch].pushed = x.chain && d > tb.tol_tt[rate];
@@ -131,13 +161,14 @@ void tb_line_final(void) {
                (unsigned long long)measure_min);
   }
   for (int ch = 0; load_min && ch < tb.cfg.num_ch; ch++) {
+    double offered = offered_load(ch);
     double span = util[ch].last_tt - util[ch].first_tt;
-    double load = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
-    printf("MEASURED run_%s line_load_ch%d = %.1f %% (target at least %llu %%) from the first to "
-           "the last TT frame, %.0f us\n", tb.test, ch, load, (unsigned long long)load_min,
-           span / 1000.0);
-    if (load < (double)load_min)
-      tb_error("ch%d line busy %.1f %% of the run, below %llu %%", ch, load,
+    double busy = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
+    printf("MEASURED run_%s line_load_ch%d = %.1f %% offered (target at least %llu %%), %.1f %% "
+           "busy from the first to the last TT frame (%.0f us)\n", tb.test, ch, offered,
+           (unsigned long long)load_min, busy, span / 1000.0);
+    if (offered < (double)load_min)
+      tb_error("ch%d: the stimulus offers %.1f %% of the line, below %llu %%", ch, offered,
                (unsigned long long)load_min);
   }
   if (ifg.need) {
