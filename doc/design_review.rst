@@ -273,7 +273,8 @@ them then). Each held for the plan; the fix is in the design and the specificati
        earliest over the held list, the pending pop and the walk's entry. The commit check
        (code 13) proves the chain with minimum frames only, as the VL table follows the
        dispatch tables in the image (``known_issues.rst``).
-     - tb_tx_resv_hole, tb_tx_resv_mix_10g, tb_tx_resv_mix_1g, tb_tx_resv_mix_100m
+     - tb_tx_resv_hole, tb_tx_resv_mix_10g, tb_tx_resv_mix_1g, tb_tx_resv_mix_100m (no lower
+       frame across a reservation), tb_tx_free_by_check (code 13)
    * - G2
      - C
      - The walk holds target-cycle entries from the old bank when the commit arms. Fetched, not
@@ -281,11 +282,13 @@ them then). Each held for the plan; the fix is in the design and the specificati
        COMMIT_LEAD is not above LEAD (and with LEAD above the cycle length at 100M).
      - Code 14 also when ``COMMIT_LEAD <= LEAD + 64 ns``: at arming no target-cycle entry is
        staged, whatever the cycle length.
-     - none yet (a commit with COMMIT_LEAD below LEAD)
+     - tb_tx_lead_commit (COMMIT_LEAD 60 ns above LEAD refused); an arm with an entry of the
+       target cycle already staged is not produced by any test
    * - G3
      - m
      - The lead rule used the 1,518-byte frame without pad or decision time: LEAD = 123,200 ns
        passed at 100M though the guard needs 123,692.
      - Code 14 when ``LEAD <=`` (MAX_FRAME + 8 + 12 + 8 pad) byte times + 12 ns: 1,249 /
        12,380 / 123,692 ns. MAX_FRAME is the transmit MAC's limit (tag included).
-     - tb_tx_lead_short (refused at 100M, accepted at 1G), tb_tx_lead_100m (130 µs accepted)
+     - tb_tx_lead_short (refused at 100M, accepted at 1G), tb_tx_lead_edge, tb_tx_lead_100m
+       (130 µs accepted)
