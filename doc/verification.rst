@@ -277,7 +277,12 @@ per entry, takes the RESERVE guard and the PREEMPT cut rule from the free-by tim
 entry not yet sent, and gives each done the frame's start at its PHY model in whole ns; tt_late
 and shuffle_late are range-checked between the frames late at the pins and those whose upper
 projected start at the push is late. It runs seed 5 with a second pass on seed 15
-(unit_tt_sched) and seeds 1-4 and 6-11 (unit_tt_sched_s1 ...), one build.
+(unit_tt_sched) and seeds 1-4 and 6-11 (unit_tt_sched_s1 ...), one build. All eleven pass on
+the design with the free-by guards. Seeds 3 and 9 failed before on a PREEMPT frame pushed ahead
+of the bench's upper projection; with the free-by guards and this bench they pass, and the old
+failure was not reproduced on the old design (not rerun there). A first run on the newest
+scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
+by the checker's fix (the fit judged against the guard it was computed from).
 
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
