@@ -284,6 +284,13 @@ failure was not reproduced on the old design (not rerun there). A first run on t
 scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
 by the checker's fix (the fit judged against the guard it was computed from).
 
+Not rerun after these changes: the cases of every other generator changed only in LAUNCH_COMP
+(17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
+(code 14): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
+first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
+tb_sync_loss_launch and tb_tx_rate; of these only tb_tx_rate and tb_commit_early were started
+here.
+
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
 tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
