@@ -10,6 +10,10 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
+* tb_tx_rate: with LEAD 125 us, which code 14 needs for its 100 Mbit/s tables, the TT frame at
+  offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
+  cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
+  1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
   2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
   start, so the deficit is never repaid and the average IFG stays below 12 bytes.
