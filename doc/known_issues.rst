@@ -14,6 +14,14 @@ failures, not counted.
   offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
   cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
   1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
+* tb_phy_dead_tx: its commits need LEAD 125 us (code 14 at 100 Mbit/s), above its 100 us
+  cycle; the block then sends TT frames that the model, staging at dispatch − LEAD, found empty
+  (unexpected TT frames from 254 us on). The walk stays at most one cycle ahead, so it cannot
+  stage a LEAD past the cycle length; not diagnosed further.
+* tb_sync_loss_launch: with LEAD 13 us (code 14 at 1 Gbit/s, 20 us cycles) the block sends TT
+  frames written between dispatch − 13 us and dispatch − 2 us in the cycle where the model
+  counts them empty: not diagnosed. tb_commit, tb_commit_b, tb_phy_dead_rx, tb_rx_rate_cable and
+  tb_rx_rate_cable0 got LEAD 13 us for the same reason and were not rerun.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
   2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
   start, so the deficit is never repaid and the average IFG stays below 12 bytes.

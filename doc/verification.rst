@@ -288,8 +288,8 @@ Not rerun after these changes: the cases of every other generator changed only i
 (17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
 (code 14): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
 first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
-tb_sync_loss_launch and tb_tx_rate; of these only tb_commit_early (passes) and tb_tx_rate
-(fails, ``known_failures.txt``) were rerun here.
+tb_sync_loss_launch and tb_tx_rate; of these tb_commit_early passes and tb_tx_rate,
+tb_phy_dead_tx and tb_sync_loss_launch fail (``known_failures.txt``); the rest were not rerun.
 
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
