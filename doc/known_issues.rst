@@ -28,6 +28,21 @@ failures, not counted.
   RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
   specified rules it reports 479 (queue order, slot choice, integration point). The model is
   to follow ``units/sync.rst``.
+* tb_tx_rate: with LEAD 125 us, which code 14 needs for its 100 Mbit/s tables, the TT frame at
+  offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
+  cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
+  1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
+* tb_phy_dead_tx: its commits need LEAD 125 us (code 14 at 100 Mbit/s), above its 100 us
+  cycle; the block then sends TT frames that the model, staging at dispatch − LEAD, found empty
+  (unexpected TT frames from 254 us on). The walk stays at most one cycle ahead, so it cannot
+  stage a LEAD past the cycle length; not diagnosed further.
+* tb_sync_loss_launch: with LEAD 13 us (code 14 at 1 Gbit/s, 20 us cycles) the block sends TT
+  frames written between dispatch − 13 us and dispatch − 2 us in the cycle where the model
+  counts them empty: not diagnosed. tb_commit, tb_commit_b, tb_phy_dead_rx, tb_rx_rate_cable and
+  tb_rx_rate_cable0 got LEAD 13 us for the same reason and were not rerun.
+* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
+  2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
+  start, so the deficit is never repaid and the average IFG stays below 12 bytes.
 
 Not built or not run
 --------------------
@@ -83,13 +98,16 @@ Not covered by a project test
 * tb_diag_irq checks that DIAG_SENT comes after the diagnostic frame has started on the pins of
   every channel of its mask, not after it has ended there: the MAC reports a frame done when its
   last word enters the PHY interface, before the PHY FIFO has drained.
+* Commit code 13: only a RESERVE entry's own free-by word is tested (tb_tx_free_by_check), not
+  the selector rules or the chain bound of other entries. Code 14 is tested on LEAD
+  (tb_tx_lead_short, tb_tx_lead_edge) and on COMMIT_LEAD (tb_tx_lead_commit).
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
-* unit_tt_sched on seeds 3/9 (not the make test seeds 5/15) fails one check: a PREEMPT frame
-  pushed 250 ns ahead of its projected start; the bench's upper projection rounds differently
-  from the whole-ns rule, and the bench before this round's PCF changes fails the same way.
-  Not diagnosed further.
+
+* Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
+  32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
+  was late, so the case was not produced at the top level.
 
 Weaknesses
 ----------
@@ -108,13 +126,30 @@ Weaknesses
   the frame reaches its queue's head; a TT frame counts against ``ref_limit`` until its start at
   the pins (the block releases it after its end).
 
-* ``km_tt_sched``: guards see only the held list, the pending pop and the walk's next entry, so a
-  RESERVE entry behind an unstaged SHUFFLE or PREEMPT entry is unguarded unless ``lead`` exceeds
-  the longest frame at the port rate; at 100 Mbit/s the longest frame (123 µs) exceeds the
-  16-bit ``lead`` register.
+* Testbench: the TT start window behind another TT frame allows its line end plus the lane
+  pad only when no lower frame delayed the frame in front; lateness counters are range-checked
+  between the frames surely late at the pins and those the scheduler's projection chain (lane
+  pad, two words, 48 ns, a cut frame's rest at one beat a cycle) may put late. PATH_LAT stays at
+  its reset value 0 in every top-level test.
+* ``km_sch_late`` takes a frame's start from ``/S/`` accepted by the PHY + PATH_LAT; a held
+  frame's /S/ waits in the PHY FIFO behind the frame on the line, so that start can precede the
+  pins (seen before the projection term was added: shuffle_late 3 where 13 frames were late at
+  the pins, tb_tx_resv_mix_10g).
+
+* ``km_tt_sched``: the free-by times of the dispatch entries are the host's; the commit check
+  proves their chain with minimum frames only (the VL table, with MFS, follows the dispatch
+  tables in the commit image), so a host that computes a TT frame's line time too short can
+  make a RESERVE or PREEMPT frame late. A PCF between a free-by time and its RESERVE entry is
+  not in the chain.
 * ``km_tt_sched``: after an abort the projection is up to about 1 µs pessimistic at 1 Gbit/s and
-  100 Mbit/s, and ``tt_late`` is counted on the projected start, so a frame that left on time can
-  be counted late.
+  100 Mbit/s; lateness after an abort is judged on the MAC's start of frame only, which reads
+  /S/ into the PHY plus PATH_LAT and so misses a PHY FIFO backlog: a frame just late there can
+  go uncounted.
+* ``km_tt_sched``: a SHUFFLE frame due while an aborted lower frame's rest still streams to the
+  MAC waits for that stream (about 0.4 µs at 1 Gbit/s for a 1,514-byte frame) although the line
+  may be idle.
+* ``km_tt_sched``: the 100 Mbit/s launch error is derived (±21 ns), not measured at the top
+  level.
 * ``km_tt_sched``: the projection across a port-rate change is not specified; the lane-alignment
   pad makes every guard up to 8 byte times conservative; the abort lead assumes the buffer
   reader's one beat per cycle.

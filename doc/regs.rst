@@ -156,7 +156,7 @@ Transmit scheduling
 =========  ==============  ======  ============================  ==========
 offset     name            access  fields                        reset
 =========  ==============  ======  ============================  ==========
-0x200      LEAD            RW      [15:0] TT staging lead        2000
+0x200      LEAD            RW      [23:0] TT staging lead, ns    2000
 0x204      HOL_TIMEOUT     RW      head-of-line timeout          1000000
 0x210+4r   LAUNCH_COMP[r]  RW      [15:0] launch lead, rate r    0
 0x220+4r   PATH_LAT[r]     RW      [15:0] MAC-to-pin latency     0
@@ -204,19 +204,21 @@ bits     name        meaning
 4        DONE        the last commit switched and released the retired bank
 5        FAILED      the last commit failed; CODE says why
 8        ACTIVE      active bank
-15:12    CODE        0 none, 1 CRC mismatch, 2 dispatch count > NUM_SCHED, 3 dispatch offset
+16:12    CODE        0 none, 1 CRC mismatch, 2 dispatch count > NUM_SCHED, 3 dispatch offset
                      not above the previous, 4 dispatch offset ≥ IC_DUR << CC_LOG2,
                      5 acceptance count > NUM_ACC, 6 acceptance open below the previous,
                      7 open ≥ close, 8 more than 8 windows occupied, 9 table-bus timeout,
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
                      armed, 12 no cycle origin, 13 IC_DUR or CC_LOG2 changed between COMMIT
-                     and the swap, 14 target cycle reached without sync (``sync_ok`` low)
-17:16    ERR_CH      channel of a table error (codes 2-9)
+                     and the swap, 14 target cycle reached without sync (``sync_ok`` low),
+                     15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD or
+                     COMMIT_LEAD too short for the port rate
+21:20    ERR_CH      channel of a table error (codes 2-9, 15, 16)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================
 
-DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9 and 13 raise
-COMMIT_ERR, 10-12 and 14 COMMIT_LATE; either unlocks.
+DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9, 13, 15 and 16
+raise COMMIT_ERR, 10-12 and 14 COMMIT_LATE; either unlocks.
 
 Sequence: load the shadow bank (windows 1-3, RATE); write COMMIT_CRC with zlib's CRC-32 of the
 commit image, COMMIT_CYCLE with the target communication cycle and COMMIT with START = 1. The
@@ -280,8 +282,8 @@ window      word address                     contents
 VL          8 × VL + w, w < 5                w0 vl_id[31:16] flags[15:0]; w1 mcfl[31:24]
                                              rc_depth[23:16] mfs[10:0]; w2 BAG; w3 jitter
                                              tolerance; w4 SKEW_MAX
-dispatch    2 × e + w, e < NUM_SCHED;        w0 offset; w1 mode[17:16] VL index[15:0]
-            0x800 = entry count
+dispatch    4 × e + w, e < NUM_SCHED;        w0 offset; w1 pre_sel[21:20] res_sel[19:18]
+            0x800 = entry count              mode[17:16] VL index[15:0]; w2 res_by; w3 pre_by
 acceptance  4 × e + w, e < NUM_ACC, w < 3;   w0 open, w1 close, w2 VL index
             0x800 = entry count
 ==========  ===============================  ===============================================

@@ -31,8 +31,8 @@ Environment
   times and the receive stamps the model uses. The testbench asserts it strictly increasing.
 * Pin times: a transmitted symbol counts from the PHY clock edge that launches it (one PHY cycle
   before the edge that samples it), the convention of the documented PHY latencies; a received
-  SFD counts from the edge at which the block samples it. LAUNCH_COMP is programmed with the
-  documented mean /S/ latency after a launch step (16, 20, 100 ns).
+  SFD counts from the edge at which the block samples it. LAUNCH_COMP is programmed as the
+  specification derives it (2.5 PHY cycles + 1 ns: 17, 21, 101 ns; ``units/sched.rst``).
 * Reset: rst_n starts high and falls before the first clock edge (asynchronous resets see an
   edge), is held 50 core cycles, and the first register access waits 4 core cycles per VL entry
   for the table owners' RAM sweeps.
@@ -96,11 +96,13 @@ tb_rx_vl           bench 10G    TT/RC from peers on both channels: first-valid-w
                                 RC (GCRA), SN jump past MCFL, MFS, unknown VL and tag mismatch,
                                 FCS, runt, oversize, PHY error, PAUSE, station filter, broadcast,
                                 PCF of another domain, /S/ on lane 4
-tb_tx_tt_10g       bench 10G    free-running role, reservation mode: 16 TT VLs on both
-                                channels, 10,080 TT frames under 4 RC VLs at BAG and random BE
-                                near line rate; MEASURED start-of-frame error (target 16 ns)
-tb_tx_tt_1g        bench 1G     as above, 16 TT VLs 850 ns apart in a 20 us cycle, 10,016 TT
-                                frames (target 24 ns)
+tb_tx_tt_10g       bench 10G    free-running role, reservation mode: 32 TT VLs 80 ns apart on
+                                both channels, 10,240 TT frames under 4 RC VLs of 1,518-byte
+                                frames at BAG and 1,514-byte and random BE, 97.8 % offered;
+                                MEASURED start-of-frame error (target 16 ns), at least 10,000
+                                frames required
+tb_tx_tt_1g        bench 1G     as above, 32 TT VLs 720 ns apart in a 40 us cycle, 2 RC VLs,
+                                10,240 TT frames, 97.9 % offered (target 24 ns)
 tb_tx_tt_100m      bench 100M   as above, 4 TT VLs, 64 frames (checked at 42 ns: no stated
                                 target)
 tb_sync_sc         bench 10G    SC role, two peer SMs (IN every 20 us, 10 ns apart) through
@@ -174,6 +176,126 @@ projection with a full PHY FIFO [T2] has no probe of its own: back-to-back BE un
 (tb_tx_tt_*, tb_tx_modes) would make TT late if it ran early. Not covered at the top level: the
 held-frame launch after loss of synchronization [T1] (the network model's SMs cannot stop, and
 the model does not follow sync state) and held frames beside PCF slots [T4] (needs the SM role).
+
+Transmit line: reservation, lateness, IFG, BAG and lead
+-------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_tx_line.py``, make fragment ``dv/tb/tx_line.mk``. The model's
+transmit line (``dv/model/kmm_line.c``, driven from ``km_tb_line.c``) follows every frame on the
+pins of each channel and judges, for every test:
+
+* Media reservation: no RC or BE frame (whole or cut) that starts before a staged RESERVE
+  dispatch, or a PREEMPT dispatch unless it is cut, is still on the line (frame, preamble, IFG)
+  past that dispatch plus the launch limit, however many entries stand before it.
+* TT start: at dispatch within the launch limit (16, 24, 42 ns); behind a TT frame that
+  overlaps by the schedule itself, at its line end (plus up to the lane pad); a SHUFFLE frame
+  behind a lower frame, or behind TT frames one delayed, at most one maximum frame late. A
+  RESERVE or PREEMPT frame behind TT frames that a lower frame delayed must still be on time:
+  the free-by times (``units/sched.rst``) keep the chain in front of it free.
+* Lateness: a RESERVE or PREEMPT frame later than dispatch + 16, 24, 64 ns counts ``tt_late``,
+  a SHUFFLE frame ``shuffle_late``, whatever is in front; where the model's line end leaves
+  the verdict within the block's projection margin (lane pad, two words, 48 ns) the counter may
+  exceed the model by those frames.
+* The host image carries each entry's free-by times for RESERVE and PREEMPT, from the bank's
+  VL MFS and port rate (``km_tb_image.c``); ``commit ... code<n>:<ch>[:<entry>]`` expects a
+  refusal with that code, ``nextbad<ch>:<entry>`` corrupts that entry's RESERVE free-by word.
+* ``opt measure_min``: the launch measurement needs that many TT frames; ``opt load_min``: the
+  case's host frames offer that share of each channel's line (frames with padding, SN, FCS,
+  preamble and IFG over the stimulus), MEASURED with the share the line was busy from the first
+  to the last TT frame; ``opt ifg_check``: back-to-back TT frames on ch0 at 10 Gbit/s keep the
+  deficit idle count within 3 bytes at every gap, so each run totals at least 12 bytes a gap
+  less 3, MEASURED mean.
+
+==================  ==========  =============================================  ============
+test                config      what                                           case
+==================  ==========  =============================================  ============
+tb_tx_resv_hole     bench 10G   lead 1.3 us; per 5 us slot SHUFFLE entries at  RESERVE hole
+                                0.50, 0.57, 0.64, 0.71, 0.78 us and RESERVE
+                                at 0.85 us (64-byte frames, MFS 64) under
+                                1,514-byte BE at 88 % of the line, 25 cycles
+tb_tx_resv_mix_*    bench 10G,  random mode mixes (seeds 101-103): runs of 5   RESERVE hole
+                    1G, 100M    to 8 mostly SHUFFLE entries ended by RESERVE
+                                or PREEMPT up to a frame later; lead 1.3,
+                                13, 130 us; 1,514-byte BE at 77 % (100M:
+                                62 %) plus random BE and a 1,518-byte RC VL
+tb_tx_late          bench 1G    PREEMPT under back-to-back 1,514-byte BE at    lateness
+                                many phases (97 us cycle), RESERVE 200 ns
+                                behind a SHUFFLE entry, SHUFFLE behind lower
+                                frames; counters against the model
+tb_tx_late_cut      bench 1G    16 PREEMPT entries per channel one BE frame    lateness
+                                and a TT frame apart, the step swept by 25 ns
+                                over 800 ns: the BE frame in front ends at
+                                every phase of the dispatch
+tb_tx_ifg_dic       bench 10G   24 RESERVE entries 70 ns apart, 69-byte        IFG / DIC
+                                frames (89 bytes with preamble and IFG), 100
+                                cycles: 2,300 back-to-back gaps
+tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   BAG at a
+                                BAG 2 ms, next frame at 0.15 ms: not before    commit
+                                2 ms (last release + new BAG)
+tb_tx_lead_100m     bench 100M  lead 130 us: a TT frame written 100 us before  lead
+                                its dispatch waits a cycle; commit accepted
+tb_tx_lead_short    bench 10G   lead 20 us: commit moving ch1 to 100M with     lead
+                                entries refused (code 14, ch1); to 1G accepted
+tb_tx_lead_edge     bench 1G    lead 123,600 ns: ch1 to 100M refused (code     lead
+                                14), to 1G accepted
+tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    lead
+                                (code 14, ch0), both commits
+==================  ==========  =============================================  ============
+
+tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel
+in one cluster (80 ns apart at 10G, 720 ns at 1G), RC VLs of 1,518-byte frames at BAG, BE of
+1,514 bytes plus random lengths, about 98 % of the line offered (HOL_TIMEOUT off); each needs
+10,240 TT frames sent and at least 10,000 measured (``opt measure_min``), and 90 % offered
+(``opt load_min``).
+
+Runs (bench, seeds as in ``tx_line.mk``). Before the free-by guards, the 24-bit lead, the
+lateness counters, the BAG rule and the commit checks:
+
+* tb_tx_resv_hole failed: 131 BE frames ran across RESERVE dispatches (up to 1.2 us), 173 TT
+  frames outside their window; tt_late 474 where the model had 87 and shuffle_late 0 (433).
+* tb_tx_resv_mix_10g, _1g and _100m failed: RESERVE and PREEMPT frames up to 1.9 us late behind
+  TT frames that a lower frame had delayed; at 100M also lower frames across RESERVE dispatches.
+* tb_tx_late failed on shuffle_late (0, model 30); tb_tx_bag_commit: the RC frame 1.85 ms before
+  max(last release + new BAG, arrival); tb_tx_lead_100m: TT frames staged 64.5 us ahead (the
+  16-bit lead); tb_tx_lead_short: the 100M commit armed and switched (no code 14).
+* tb_tx_ifg_dic failed: 2,300 back-to-back gaps all of 11 bytes (mean 11.0), the deficit never
+  carried.
+
+After: tb_tx_resv_hole, tb_tx_resv_mix_10g, _1g, _100m, tb_tx_late, tb_tx_late_cut,
+tb_tx_bag_commit, tb_tx_lead_100m, tb_tx_lead_short, tb_tx_lead_edge and tb_tx_lead_commit
+pass. tb_tx_late_cut's 32 phases show no PREEMPT frame late: an abort that comes after the FCS
+was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of the line offered,
+84.3 % busy; tb_tx_tt_10g passes: 3.3 ns over 10,240 frames, 97.8 % offered, 94.7 % busy
+(before the scheduler stopped restarting its settle count on guard changes that move a guard
+later, the entry after a run of empty slots left 67 and 73 ns late).
+tb_tx_free_by_check passes (code 13, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
+fails (``known_failures.txt``).
+
+unit_tt_sched follows the four-word entries: the bench computes each table's free-by times
+(its longest TT frame at the slowest rate the table runs at), writes and reads back four words
+per entry, takes the RESERVE guard and the PREEMPT cut rule from the free-by times of every
+entry not yet sent, and gives each done the frame's start at its PHY model in whole ns; tt_late
+and shuffle_late are range-checked between the frames late at the pins and those whose upper
+projected start at the push is late. It runs seed 5 with a second pass on seed 15
+(unit_tt_sched) and seeds 1-4 and 6-11 (unit_tt_sched_s1 ...), one build. All eleven pass on
+the design with the free-by guards. Seeds 3 and 9 failed before on a PREEMPT frame pushed ahead
+of the bench's upper projection; with the free-by guards and this bench they pass, and the old
+failure was not reproduced on the old design (not rerun there). A first run on the newest
+scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
+by the checker's fix (the fit judged against the guard it was computed from).
+
+Not rerun after these changes: the cases of every other generator changed only in LAUNCH_COMP
+(17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
+(code 14): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
+first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
+tb_sync_loss_launch and tb_tx_rate; of these tb_commit_early passes and tb_tx_rate,
+tb_phy_dead_tx and tb_sync_loss_launch fail (``known_failures.txt``); the rest were not rerun.
+
+Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
+mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
+tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
+tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18), tb_tx_tt_1g 450 s: about 40
+CPU-minutes together, 20 minutes of the CI run on 2 cores.
 
 Receive, synchronization and commit tests
 -----------------------------------------

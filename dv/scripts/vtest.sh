@@ -10,6 +10,8 @@ pargs=("$@")
 out=build/$name
 obj=${VTEST_OBJ:-$out/obj}   # tests with identical sources share one build through VTEST_OBJ
 rm -rf "$out/result"; mkdir -p "$out" "$obj"
+exec 9>"$obj/.build.lock"
+flock 9  # one build at a time per object directory; the others wait and reuse it
 stamp="$top ${vargs[*]}"
 bin="$obj/V$top"
 if [ -x "$bin" ] && [ "$(cat "$obj/stamp" 2>/dev/null)" = "$stamp" ] &&
@@ -22,6 +24,7 @@ elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno
 else
   echo "$stamp" > "$obj/stamp"
 fi
+flock -u 9
 # random initial state seeded from the test's +seed (else from its name), so a failure replays
 rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail -n1)
 [ -n "$rseed" ] || rseed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 ))

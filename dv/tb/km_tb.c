@@ -168,6 +168,7 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.sc.cand_perm = -1;
   tb.sc.expect_ic = -1;
   tb_syncchk_init();
+  tb.cm.bad_next_ch = -1;
   // TT start-of-frame limits: the specification's 16 ns (XGMII) and 24 ns (GMII); MII has no
   // stated target, one MII cycle plus one core cycle is used
   tb.tol_tt[KMM_RATE_10G] = 16.0;
@@ -509,6 +510,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   }
   if (tb_diag_tx(ch, &f, sof_dut)) return;
   tb_pcfchk_tx(ch, rate, &f, sof_dut, err);
+  tb_line_sim_sof(ch, sof_sim);
   tb_sb_tx(ch, rate, &f, sof_dut, err);
   if (!err) kmm_net_from_es(&tb.net, ch, &f, (uint64_t)sof_sim);
 }
@@ -575,6 +577,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_sc_final();
   tb_diag_final();
   tb_syncchk_final();
+  tb_line_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

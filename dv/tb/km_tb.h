@@ -56,9 +56,9 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN };
+       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN, TB_COMMIT_CODE };
 /* WIN: too many windows; MOVEFAIL: armed, then a COMMIT_CYCLE write fails the re-check; CC_LEN:
- * armed, then IC_DUR written to another value and back (code 13) */
+ * armed, then IC_DUR written to another value and back (code 13); CODE: refused, err_code */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -74,6 +74,8 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int status_bad;                   /* COMMIT_STATUS or RATE_ACTIVE not as expected */
   uint64_t move_rel;                /* move: COMMIT_CYCLE rewritten at t0 + this while armed */
   int move_cycle_rel, moved;
+  int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
+  int bad_next;                     /* the image's RESERVE free-by word of err_ch/err_entry is off */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -92,6 +94,7 @@ typedef struct {
   int perm_log_check, npcf;
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];
+  int bad_next_ch, bad_next_entry;  /* entry whose RESERVE free-by word the image corrupts, -1 none */
 } tb_commit_state_t;
 
 typedef struct {
@@ -318,6 +321,15 @@ void tb_phy_tx_byte(int ch, int rate, int i);
 int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
 uint64_t tb_phy_ctr_slack(int ch, int k);
+void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, int aborted);
+void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof);
+int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f);
+uint64_t tb_line_ctr_slack(int ch, int k);
+void tb_line_final(void);
+void tb_line_sim_sof(int ch, double sof_sim);  /* every frame at the transmit pins */
+int tb_line_opt(const char *name, uint64_t v);  /* 1: a line-check option */
+uint32_t tb_disp_write(const kmm_cfg_t *b, int ch, uint32_t crc,
+                       uint32_t (*crc_word)(uint32_t, uint32_t));
 int tb_phy_rx_cut(int ch, int rate, double sfd, int len);
 int tb_phy_rx_stale(int ch, int rate, double sfd);
 void tb_partner_send(int ch, double *t, int *rate, int len);

@@ -213,6 +213,16 @@ int tb_load_case(const char *path) {
       }
       // 'win<ch>:<entry>': refused for more than 8 windows at that channel's entry
       if (sscanf(d, "win%d:%d", &m->err_ch, &m->err_entry) == 2) m->kind = TB_COMMIT_WIN;
+      // 'code<n>:<ch>[:<entry>]': refused with that code; 'nextbad<ch>:<entry>': that entry's
+      // RESERVE free-by word is 8 ns off in the image, refused with the free-by code
+      m->err_entry = m->kind == TB_COMMIT_WIN ? m->err_entry : -1;
+      if (sscanf(d, "code%d:%d:%d", &m->err_code, &m->err_ch, &m->err_entry) >= 2)
+        m->kind = TB_COMMIT_CODE;
+      if (sscanf(d, "nextbad%d:%d", &m->err_ch, &m->err_entry) == 2) {
+        m->kind = TB_COMMIT_CODE;
+        m->err_code = 13;
+        m->bad_next = 1;
+      }
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
@@ -397,6 +407,7 @@ int tb_load_case(const char *path) {
       } else if (tb_order_opt(a, v)) {
       } else if (tb_cmtload_opt(a, v)) {
       } else if (tb_early_opt(a, v)) {
+      } else if (tb_line_opt(a, v)) {
       } else if (tb_phy_opt(a, line) || tb_diag_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;
       else if (!strcmp(a, "expect_ic")) tb.sc.expect_ic = (int64_t)v;

@@ -119,28 +119,30 @@ package km_host_pkg;
   localparam int CST_DONE = 4;
   localparam int CST_FAILED = 5;
   localparam int CST_ACTIVE = 8;
-  localparam int CST_CODE_LO = 12;  // [15:12] km_commit_code_e
-  localparam int CST_CH_LO = 16;  // [17:16] channel of a table error
+  localparam int CST_CODE_LO = 12;  // [16:12] km_commit_code_e
+  localparam int CST_CH_LO = 20;  // [21:20] channel of a table error
   localparam int CST_ENTRY_LO = 24;  // [31:24] entry index of a table error, low 8 bits
   localparam int CST_ENTRY_W = 8;
 
   // why the last commit failed
-  typedef enum logic [3:0] {
-    KM_CMT_OK          = 4'd0,
-    KM_CMT_CRC         = 4'd1,   // image CRC differs from COMMIT_CRC
-    KM_CMT_DISP_COUNT  = 4'd2,   // dispatch count above NUM_SCHED
-    KM_CMT_DISP_ORDER  = 4'd3,   // offset not above the previous entry's
-    KM_CMT_DISP_RANGE  = 4'd4,   // offset not below the communication-cycle length
-    KM_CMT_ACC_COUNT   = 4'd5,   // acceptance count above NUM_ACC
-    KM_CMT_ACC_ORDER   = 4'd6,   // open offset below the previous entry's
-    KM_CMT_ACC_EMPTY   = 4'd7,   // open not below close
-    KM_CMT_ACC_WINDOWS = 4'd8,   // more than NUM_WIN windows occupied at once [R8]
-    KM_CMT_BUS         = 4'd9,   // table-bus timeout while reading the image
-    KM_CMT_LATE        = 4'd10,  // target not COMMIT_LEAD ahead when arming [T6]
-    KM_CMT_RECHECK     = 4'd11,  // COMMIT_CYCLE write or cycle jump while armed: lead lost [S4]
-    KM_CMT_NO_CYCLE    = 4'd12,  // no communication-cycle origin (cc_valid low)
-    KM_CMT_CC_LEN      = 4'd13,  // IC_DUR or CC_LOG2 changed between COMMIT and the swap
-    KM_CMT_SYNC_LOST   = 4'd14   // target cycle reached without sync_ok
+  typedef enum logic [4:0] {
+    KM_CMT_OK          = 5'd0,
+    KM_CMT_CRC         = 5'd1,   // image CRC differs from COMMIT_CRC
+    KM_CMT_DISP_COUNT  = 5'd2,   // dispatch count above NUM_SCHED
+    KM_CMT_DISP_ORDER  = 5'd3,   // offset not above the previous entry's
+    KM_CMT_DISP_RANGE  = 5'd4,   // offset not below the communication-cycle length
+    KM_CMT_ACC_COUNT   = 5'd5,   // acceptance count above NUM_ACC
+    KM_CMT_ACC_ORDER   = 5'd6,   // open offset below the previous entry's
+    KM_CMT_ACC_EMPTY   = 5'd7,   // open not below close
+    KM_CMT_ACC_WINDOWS = 5'd8,   // more than NUM_WIN windows occupied at once [R8]
+    KM_CMT_BUS         = 5'd9,   // table-bus timeout while reading the image
+    KM_CMT_LATE        = 5'd10,  // target not COMMIT_LEAD ahead when arming [T6]
+    KM_CMT_RECHECK     = 5'd11,  // COMMIT_CYCLE write or cycle jump while armed: lead lost [S4]
+    KM_CMT_NO_CYCLE    = 5'd12,  // no communication-cycle origin (cc_valid low)
+    KM_CMT_CC_LEN      = 5'd13,  // IC_DUR or CC_LOG2 changed between COMMIT and the swap
+    KM_CMT_SYNC_LOST   = 5'd14,  // target cycle reached without sync_ok
+    KM_CMT_NEXT_FIELD  = 5'd15,  // dispatch selector or free-by time wrong
+    KM_CMT_LEAD_SHORT  = 5'd16   // LEAD or COMMIT_LEAD too short for the port rate
   } km_commit_code_e;
 
   typedef struct packed {
