@@ -337,9 +337,10 @@ integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frame
 left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
 saw no IN wait; the unit bench failed on guards held for PCFs and tc.
 
-Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
-18 ns behind with the compression masters, whose points include the block's own IN (a bias
-of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
+Synchronized time sat 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
+18 ns behind with the compression masters: the PHY lag of the testbench, not in the tc (see
+"Synchronization against the network model"). With the lag in the tc, tb_sm_dispatch is within
+4.5 ns (mean −1.7 ns).
 Run times on a loaded 8-core machine: tb_tt_move 10 s, tb_sm_dispatch 25 s,
 tb_pcf_rc_jitter 34 s (flight), unit_tt_sched 28 s.
 
