@@ -122,9 +122,11 @@ Weaknesses
 * Network model: CS and CA reach the SMs through the switch (flooded), not as a compression
   master's echo; a compression master joins on the first IN it takes and has no clique
   detection of its own; peer SMs correct their offset only (no rate loop), so between
-  corrections they drift apart by up to 4 ns per 20 µs cycle at ±100 ppm; the switch egress is
-  one FIFO per port with no priority for PCFs (a worse queueing delay than a TT switch, all of it
-  in the tc). Global time is the mean of the clocks of the SMs not marked faulty.
+  corrections they drift apart by up to 4 ns per 20 µs cycle at ±100 ppm; at a switch egress
+  port a PCF waits for earlier PCFs only, as if it preempted a lower frame on the line (no
+  wire overlap is modelled); with ``opt switch_fifo 1`` (tb_sync_net_queue, tb_sync_net_cm) it
+  waits behind every earlier frame, a longer queueing delay than a TT switch gives, all of it
+  in the tc. Global time is the mean of the clocks of the SMs not marked faulty.
 * Testbench model of a client's cycles (``opt sc_cycles``, ``km_tb_sync.c``) still integrates
   on the first IN released (no integration window, no key); its cases have one SM, where the
   two rules give the same origin.

@@ -836,7 +836,9 @@ function, acceptance windows, membership):
              ─► IN at that point + compression delay, membership = OR ─► everyone
 
 * Switch egress: one FIFO per port (the block and each peer), busy for preamble, frame and IFG;
-  the queueing delay is in the transparent clock with the switch latency.
+  PCFs wait only for earlier PCFs (as if a lower frame were preempted), or behind every earlier
+  frame with ``opt switch_fifo 1``; the queueing delay is in the transparent clock with the
+  switch latency.
 * PHY lag: a network PCF starts on the receive pins a little after the model has it there (the
   PHY model waits for its clock edge, the lane and the frame before it). The testbench predicts
   its SFD when the PHY model takes it, adds the lag to the tc as a switch egress would (FCS
@@ -888,7 +890,8 @@ tb_host_corr              seed     free role, SLEW_MAX 0.25 ns: +1, −1, −5, 
                                    +1,000, +40,000, −123,457, +3 ns, each exact and slewed
 tb_sync_net_queue         ±100     three synchronizing SMs with their own clocks on both
 _p100 / _m100                      channels, 1,505-byte RC frames of a peer ES every 19,980 ns
-                                   queue the INs at the switch egress ports; MEASURED
+                                   queue the INs at the switch egress ports (switch_fifo);
+                                   MEASURED
 tb_sync_net_cm            ±100     the same through a compression master per channel (window
 _p100 / _m100                      200 ns, delay 1 µs, own clocks); MAX_TX_DELAY 5 µs,
                                    EXPECTED_PIT 12 µs; MEASURED

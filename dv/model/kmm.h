@@ -372,6 +372,10 @@ typedef struct {
   /* egress ports of each switch (a peer index; the block at KMM_NET_MAX_PEER): FIFO, busy
    * until this global time (frame and IFG); the wait is in the transparent clock */
   uint64_t port_free[KMM_MAX_CH][KMM_NET_MAX_PEER + 1];
+  /* PCFs go first: they wait for earlier PCFs only, as if a lower frame on the line were
+   * preempted; switch_fifo 1 makes them wait for every earlier frame */
+  uint64_t pcf_free[KMM_MAX_CH][KMM_NET_MAX_PEER + 1];
+  int switch_fifo;
   uint64_t queued, queue_wait_max;
   /* the peers' schedule: INs with permanence at ic x ic_dur + expected_pit (global ns) */
   uint32_t ic_dur, max_tx_delay, expected_pit, precision, sm_dispatch;

@@ -130,9 +130,10 @@ static void forward(kmm_net_t *n, int ch, int src, const kmm_frame_t *f, uint64_
   kmm_net_insert(n, &e);
 }
 
-/* The stored frame leaves on each egress port in FIFO order: a port busy with an earlier frame
- * delays it, and the wait joins the residence in the transparent clock. With a compression
- * master on the channel, INs of SMs and the block go to the compression masters only. */
+/* The stored frame leaves on each egress port in FIFO order, PCFs ahead of lower frames (unless
+ * switch_fifo): a port busy with an earlier frame delays it, and the wait joins the residence
+ * in the transparent clock. With a compression master on the channel, INs of SMs and the block
+ * go to the compression masters only. */
 static void switch_egress(kmm_net_t *n, const kmm_net_ev_t *s) {
   int ch = s->ch;
   const kmm_frame_t *f = &s->f;
@@ -148,9 +149,13 @@ static void switch_egress(kmm_net_t *n, const kmm_net_ev_t *s) {
     if (to_es ? s->src == -1 : port == s->src || !(n->peer[port].ch_mask >> ch & 1)) continue;
     if (to_cm_only && (to_es || n->peer[port].kind != KMM_PEER_CM || !n->peer[port].cm_delay))
       continue;
-    uint64_t *busy = &n->port_free[ch][to_es ? KMM_NET_MAX_PEER : port];
-    uint64_t t_out = s->t > *busy ? s->t : *busy;
-    *busy = t_out + kmm_wire_ns(n->rate[ch], f->len);
+    int idx = to_es ? KMM_NET_MAX_PEER : port;
+    uint64_t *busy = &n->port_free[ch][idx], *busy_pcf = &n->pcf_free[ch][idx];
+    uint64_t wait_for = is_pcf && !n->switch_fifo ? *busy_pcf : *busy;
+    uint64_t t_out = s->t > wait_for ? s->t : wait_for;
+    uint64_t done = t_out + kmm_wire_ns(n->rate[ch], f->len);
+    if (is_pcf) *busy_pcf = done;
+    if (done > *busy) *busy = done;
     if (t_out > s->t) {
       n->queued++;
       if (t_out - s->t > n->queue_wait_max) n->queue_wait_max = t_out - s->t;

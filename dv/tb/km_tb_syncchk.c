@@ -61,6 +61,8 @@ int tb_syncchk_opt(const char *name, const char *line) {
     s->check_status = 1;
   } else if (!strcmp(name, "max_ic_losses")) {
     s->max_ic_losses = (int)v;
+  } else if (!strcmp(name, "switch_fifo")) {
+    tb.net.switch_fifo = (int)v;  // PCFs queue behind lower frames at the switch egress
   } else if (!strcmp(name, "expect_coldstart")) {
     s->expect_coldstart = (int)v;
   } else if (!strcmp(name, "sync_tol")) {
