@@ -924,6 +924,15 @@ Results, bench, seeds as in ``sync_net.mk``:
   events, integrated again); cold_sm 2.0 (cycle 0 from the CA, compressed membership 0x7);
   host_corr: all ten exact, at most 0.25 ns off 2 ns per cycle.
 * Run time: 85-120 CPU-seconds each (tb_host_corr 51 s), the top-level build shared.
+* The other tests whose cases use the network model, run again on the same design with the
+  model's queues and peer clocks and the lag in the tc: tb_sync_sc, tb_flight_smoke,
+  tb_sync_loss_launch, tb_pcf_order, tb_pcf_tt_order, tb_sm_dispatch, tb_commit_cycle_load,
+  tb_sync_cc_start, tb_pcf_rc_jitter, tb_be_loop, tb_be_reset and model_selftest pass.
+  tb_pcf_rc_jitter failed while PCFs queued behind lower frames at the switch (15 of the
+  block's INs refused at the peer, tc up to 24 µs behind the block's own 1,518-byte RC frames at
+  1 Gbit/s); with PCFs ahead of lower frames it passes as before (114.9 µs worst VL). The
+  transmit tests with echo peers (tb_tx_*, tb_rc_*, tb_rx_rate_cable*, tb_pcap) were not run
+  again after the model change.
 
 Not covered: a faulty master with more membership bits than the good one (a limit of the fault
 hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still draining; the
