@@ -928,9 +928,9 @@ Results, bench, seeds as in ``sync_net.mk``:
   model's queues and peer clocks and the lag in the tc: tb_sync_sc, tb_flight_smoke,
   tb_sync_loss_launch, tb_pcf_order, tb_pcf_tt_order, tb_sm_dispatch, tb_commit_cycle_load,
   tb_sync_cc_start, tb_pcf_rc_jitter, tb_be_loop, tb_be_reset and model_selftest pass
-  (tb_pcf_rc_jitter, tb_sm_dispatch, tb_pcf_tt_order, tb_sync_net_queue_p100,
-  tb_sync_net_cm_m100 and model_selftest also after the last model change, PCFs ahead of lower
-  frames).
+  (tb_pcf_rc_jitter, tb_sm_dispatch, tb_pcf_tt_order, tb_pcf_order, tb_sync_loss_launch,
+  tb_sync_net_queue_p100, tb_sync_net_cm_m100 and model_selftest also after the last model
+  change, PCFs ahead of lower frames).
   tb_pcf_rc_jitter failed while PCFs queued behind lower frames at the switch (15 of the
   block's INs refused at the peer, tc up to 24 µs behind the block's own 1,518-byte RC frames at
   1 Gbit/s); with PCFs ahead of lower frames it passes as before (114.9 µs worst VL). The
