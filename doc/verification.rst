@@ -517,9 +517,10 @@ integration-cycle pulse, 2 us before its dispatch, so no guard held the RC frame
 left up to 10.6 us late with their tc unchanged (out of schedule at the peer); tb_sm_dispatch
 saw no IN wait; the unit bench failed on guards held for PCFs and tc.
 
-Synchronized time sits 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
-18 ns behind with the compression masters, whose points include the block's own IN (a bias
-of the receive side counts twice there). Both are inside 40 ns; the bias is not diagnosed.
+Synchronized time sat 8.5 ns behind global time with one peer SM (tb_pcf_rc_jitter) and
+18 ns behind with the compression masters: the PHY lag of the testbench, not in the tc (see
+"Synchronization against the network model"). With the lag in the tc, tb_sm_dispatch is within
+4.5 ns (mean −1.7 ns).
 Run times on a loaded 8-core machine: tb_tt_move 10 s, tb_sm_dispatch 25 s,
 tb_pcf_rc_jitter 34 s (flight), unit_tt_sched 28 s.
 
@@ -1159,7 +1160,9 @@ function, acceptance windows, membership):
              ─► IN at that point + compression delay, membership = OR ─► everyone
 
 * Switch egress: one FIFO per port (the block and each peer), busy for preamble, frame and IFG;
-  the queueing delay is in the transparent clock with the switch latency.
+  PCFs wait only for earlier PCFs (as if a lower frame were preempted), or behind every earlier
+  frame with ``opt switch_fifo 1``; the queueing delay is in the transparent clock with the
+  switch latency.
 * PHY lag: a network PCF starts on the receive pins a little after the model has it there (the
   PHY model waits for its clock edge, the lane and the frame before it). The testbench predicts
   its SFD when the PHY model takes it, adds the lag to the tc as a switch egress would (FCS
@@ -1211,7 +1214,8 @@ tb_host_corr              seed     free role, SLEW_MAX 0.25 ns: +1, −1, −5, 
                                    +1,000, +40,000, −123,457, +3 ns, each exact and slewed
 tb_sync_net_queue         ±100     three synchronizing SMs with their own clocks on both
 _p100 / _m100                      channels, 1,505-byte RC frames of a peer ES every 19,980 ns
-                                   queue the INs at the switch egress ports; MEASURED
+                                   queue the INs at the switch egress ports (switch_fifo);
+                                   MEASURED
 tb_sync_net_cm            ±100     the same through a compression master per channel (window
 _p100 / _m100                      200 ns, delay 1 µs, own clocks); MAX_TX_DELAY 5 µs,
                                    EXPECTED_PIT 12 µs; MEASURED
@@ -1244,6 +1248,18 @@ Results, bench, seeds as in ``sync_net.mk``:
   events, integrated again); cold_sm 2.0 (cycle 0 from the CA, compressed membership 0x7);
   host_corr: all ten exact, at most 0.25 ns off 2 ns per cycle.
 * Run time: 85-120 CPU-seconds each (tb_host_corr 51 s), the top-level build shared.
+* The other tests whose cases use the network model, run again on the same design with the
+  model's queues and peer clocks and the lag in the tc: tb_sync_sc, tb_flight_smoke,
+  tb_sync_loss_launch, tb_pcf_order, tb_pcf_tt_order, tb_sm_dispatch, tb_commit_cycle_load,
+  tb_sync_cc_start, tb_pcf_rc_jitter, tb_be_loop, tb_be_reset and model_selftest pass
+  (tb_pcf_rc_jitter, tb_sm_dispatch, tb_pcf_tt_order, tb_pcf_order, tb_sync_loss_launch,
+  tb_sync_net_queue_p100, tb_sync_net_cm_m100 and model_selftest also after the last model
+  change, PCFs ahead of lower frames).
+  tb_pcf_rc_jitter failed while PCFs queued behind lower frames at the switch (15 of the
+  block's INs refused at the peer, tc up to 24 µs behind the block's own 1,518-byte RC frames at
+  1 Gbit/s); with PCFs ahead of lower frames it passes as before (114.9 µs worst VL). The
+  transmit tests with echo peers (tb_tx_*, tb_rc_*, tb_rx_rate_cable*, tb_pcap) were not run
+  again after the model change.
 
 Not covered: a faulty master with more membership bits than the good one (a limit of the fault
 hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still draining; the
