@@ -10,7 +10,10 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None.
+* tb_tx_modes: "ch1: preemption never cut a lower frame" since the guards take the free-by
+  times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
+  free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
+  on ch1 is not met. Not diagnosed further.
 
 Not built or not run
 --------------------
