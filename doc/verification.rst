@@ -235,11 +235,11 @@ tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   B
 tb_tx_lead_100m     bench 100M  lead 130 us: a TT frame written 100 us before  lead
                                 its dispatch waits a cycle; commit accepted
 tb_tx_lead_short    bench 10G   lead 20 us: commit moving ch1 to 100M with     lead
-                                entries refused (code 14, ch1); to 1G accepted
+                                entries refused (code 16, ch1); to 1G accepted
 tb_tx_lead_edge     bench 1G    lead 123,600 ns: ch1 to 100M refused (code     lead
                                 14), to 1G accepted
 tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    lead
-                                (code 14, ch0), both commits
+                                (code 16, ch0), both commits
 ==================  ==========  =============================================  ============
 
 tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel
@@ -257,7 +257,7 @@ lateness counters, the BAG rule and the commit checks:
   TT frames that a lower frame had delayed; at 100M also lower frames across RESERVE dispatches.
 * tb_tx_late failed on shuffle_late (0, model 30); tb_tx_bag_commit: the RC frame 1.85 ms before
   max(last release + new BAG, arrival); tb_tx_lead_100m: TT frames staged 64.5 us ahead (the
-  16-bit lead); tb_tx_lead_short: the 100M commit armed and switched (no code 14).
+  16-bit lead); tb_tx_lead_short: the 100M commit armed and switched (no code 16).
 * tb_tx_ifg_dic failed: 2,300 back-to-back gaps all of 11 bytes (mean 11.0), the deficit never
   carried.
 
@@ -268,7 +268,7 @@ was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of th
 84.3 % busy; tb_tx_tt_10g passes: 3.3 ns over 10,240 frames, 97.8 % offered, 94.7 % busy
 (before the scheduler stopped restarting its settle count on guard changes that move a guard
 later, the entry after a run of empty slots left 67 and 73 ns late).
-tb_tx_free_by_check passes (code 13, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
+tb_tx_free_by_check passes (code 15, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
 fails (``known_failures.txt``).
 
 unit_tt_sched follows the four-word entries: the bench computes each table's free-by times
@@ -286,7 +286,7 @@ by the checker's fix (the fit judged against the guard it was computed from).
 
 Not rerun after these changes: the cases of every other generator changed only in LAUNCH_COMP
 (17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
-(code 14): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
+(code 16): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
 first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
 tb_sync_loss_launch and tb_tx_rate; of these tb_commit_early passes and tb_tx_rate,
 tb_phy_dead_tx and tb_sync_loss_launch fail (``known_failures.txt``); the rest were not rerun.

@@ -75,7 +75,7 @@ Commit check (``km_host_imgchk``), per channel, on the image words: selectors 0 
 0 on every entry exactly when the table has no entry of that mode; an entry of the mode has
 selector 1 and its own offset; any other has ``off[k] <= H[k] <= max(off[k], H[k+1] - dmin)``
 (the last against ``H[0] +`` cycle length), ``dmin`` the 92-byte time (74, 736, 7360 ns).
-Failing that is code 13. Code 14: a channel with entries whose shadow rate gives ``LEAD <=``
+Failing that is code 15. Code 16: a channel with entries whose shadow rate gives ``LEAD <=``
 longest frame (MAX_FRAME + 28 byte times) + 12 ns, that is 1,249 / 12,380 / 123,692 ns at
 10G / 1G / 100M, or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle
 has been staged, and one fetched but not staged is fetched again from the armed bank.
