@@ -1,5 +1,5 @@
 // Reference model of km_sync_engine from the unit specification: PCF acceptance, permanence, the
-// queue and log, per-cycle selection (1/2/3 rule), the PI rate loop and clique judgement.
+// queue and log, the IN key, SYNC_CFG, per-cycle selection (1/2/3 rule), the PI loop and cliques.
 package km_sync_ref_pkg;
   import km_pkg::*;
 
@@ -58,6 +58,37 @@ package km_sync_ref_pkg;
     return n;
   endfunction
 
+  // key of an IN: counted membership bits first, sync priority only on equal counts
+  function automatic int in_key(logic [31:0] memb, logic [7:0] prio, logic [31:0] ignore);
+    return popcount(memb & ~ignore) * 256 + int'(prio);
+  endfunction
+
+  localparam int FRAME_NS[NUM_RATE] = '{52, 520, 5200};  // SFD and 64 bytes at 10G, 1G, 100M
+  localparam int PIT_MARGIN_NS = 64;
+
+  // SYNC_CFG: frame, pit low, pit high, window clamped, async minority (regs.rst)
+  function automatic logic [4:0] sync_cfg(km_regs_t r, km_rate_e [NUM_CH-1:0] rate);
+    logic [4:0] e = '0;
+    longint win_max = longint'(r.ic_dur) - longint'(r.precision) - PIT_MARGIN_NS;
+    for (int c = 0; c < NUM_CH; c++)
+    if (r.ch_en[c] && longint'(r.max_tx_delay) < longint'(FRAME_NS[rate[c]])
+        + longint'(r.wire_delay[c]) + longint'(r.rx_delay[c][rate[c]]) + 200)
+      e[0] = 1'b1;
+    e[1] = longint'(r.expected_pit) < longint'(r.precision) + PIT_MARGIN_NS;
+    e[2] = longint'(r.expected_pit) + longint'(r.precision) + PIT_MARGIN_NS >= longint'(r.ic_dur);
+    e[3] = longint'(r.int_window) > win_max;
+    e[4] = r.async_threshold != 0 && 2 * int'(r.async_threshold) <= 32 - popcount(r.memb_ignore);
+    return e;
+  endfunction
+
+  // integration window: INT_WINDOW clamped to a cycle less the margin, the bound after an
+  // async clique restart
+  function automatic longint int_window(km_regs_t r, bit bound);
+    longint win_max = longint'(r.ic_dur) - longint'(r.precision) - PIT_MARGIN_NS;
+    if (bound || longint'(r.int_window) > win_max) return win_max;
+    return longint'(r.int_window);
+  endfunction
+
   function automatic longint clamp_trim(longint v);
     if (v > TRIM_MAX) return TRIM_MAX;
     if (v < -TRIM_MAX - 1) return -TRIM_MAX - 1;
@@ -72,16 +103,17 @@ package km_sync_ref_pkg;
 
   // Selection at the window close: slots with the most membership bits; one: c, two: mean
   // (floor), three: median. Returns the number selected (0: no correction).
-  function automatic int select_corr(ref_slot_t slots[NUM_CH], output int corr,
-                                     output logic [31:0] memb_or);
+  function automatic int select_corr(ref_slot_t slots[NUM_CH], logic [31:0] ignore,
+                                     output int corr, output logic [31:0] memb_or);
     int best = -1;
     int vals[$];
     corr = 0;
     memb_or = '0;
     for (int c = 0; c < NUM_CH; c++)
-    if (slots[c].vld && popcount(slots[c].memb) > best) best = popcount(slots[c].memb);
+    if (slots[c].vld && popcount(slots[c].memb & ~ignore) > best)
+      best = popcount(slots[c].memb & ~ignore);
     for (int c = 0; c < NUM_CH; c++) begin
-      if (slots[c].vld && popcount(slots[c].memb) == best) begin
+      if (slots[c].vld && popcount(slots[c].memb & ~ignore) == best) begin
         vals.push_back(slots[c].c);
         memb_or |= slots[c].memb;
       end
@@ -131,6 +163,10 @@ package km_sync_ref_pkg;
       return e;
     endfunction
 
+    function int key_of(ref_pcf_t e);
+      return in_key(e.pcf.f.membership, e.pcf.f.prio, regs.memb_ignore);
+    endfunction
+
     // A queued entry of the same channel and type whose release is within guard of now: the
     // outcome depends on cycle-level timing the specification leaves open.
     function bit ambiguous(km_pcf_rx_t p, km_ns_t now, int guard);
@@ -143,7 +179,7 @@ package km_sync_ref_pkg;
       return 1'b0;
     endfunction
 
-    // One entry per channel and type: IN keeps the higher sync priority, CS and CA the earlier
+    // One entry per channel and type: IN keeps the higher key, CS and CA the earlier
     // permanence point; a tie keeps the queued entry.
     function ins_e insert(ref_pcf_t e, output ref_pcf_t loser);
       int   n_queued = 0;
@@ -162,7 +198,8 @@ package km_sync_ref_pkg;
         result = INS_NEW;
       end else begin
         bit wins;
-        if (e.pcf.f.pcf_type == PCF_IN) wins = e.pcf.f.prio > live[same].pcf.f.prio;
+        if (e.pcf.f.pcf_type == PCF_IN)
+          wins = key_of(e) > key_of(live[same]);
         else wins = ns_diff(e.perm, live[same].perm) < 0;
         if (wins) begin
           loser = live[same];

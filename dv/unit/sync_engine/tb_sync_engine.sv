@@ -1,5 +1,5 @@
 // Unit bench of km_sync_engine against km_sync_ref_pkg: PCF acceptance, permanence order and the
-// log, PCF slots, integration, per-cycle correction, PI rate loop, clique detection, CS/CA startup.
+// log, PCF slots, integration window, SYNC_CFG, correction, PI loop, cliques, CS/CA startup.
 `timescale 1ns / 1ps
 module tb_sync_engine;
   import km_pkg::*;
@@ -22,6 +22,8 @@ module tb_sync_engine;
   localparam longint WATCHDOG = 1600000;
   localparam logic [7:0] DOMAIN = 8'h5A;
   localparam int LOG_INDEX_ADDR = 4 * PERM_LOG;
+  localparam int WIN_EDGE_NS = 20;  // a candidate released this close to the window end is open
+  localparam int CFG_LAT = 4;  // cycles from a register change to SYNC_CFG
 
   logic                         clk = 1'b0;
   logic                         rst_n;
@@ -93,6 +95,9 @@ module tb_sync_engine;
     km_ns_t      t_min;
     km_ns_t      t_max;
     km_ns_t      made;
+    bit          alt;        // the other side of an open window edge or catch-up compare
+    logic [31:0] alt_ic;
+    km_ns_t      alt_start;
   } exp_origin_t;
 
   typedef struct {
@@ -193,7 +198,21 @@ module tb_sync_engine;
   int n_clamp = 0;
   int n_csca_ok = 0;
   obs_corr_t obs_corr[$];
-  bit integ_wait = 1'b0;  // next released IN integrates
+  bit integ_wait = 1'b0;  // in an integrating state: the next candidate opens the window
+  bit integ_open = 1'b0;
+  bit integ_bound = 1'b0;  // next window is the bound (after an async clique restart)
+  bit integ_edge = 1'b0;  // a candidate at the window end: either held one is accepted
+  longint integ_w = 0;
+  ref_pcf_t integ_first;
+  ref_pcf_t integ_held;
+  ref_pcf_t integ_other;  // held had the edge candidate gone the other way
+  int n_window_repl = 0;
+  int n_catch_up = 0;
+  int n_not_cand = 0;
+  int n_cfg_ok = 0;
+  km_regs_t cfg_regs;
+  km_rate_e [NUM_CH-1:0] cfg_rate;
+  longint cfg_cyc = 0;
   bit clear_expected = 1'b0;
   longint clear_deadline = 0;
   bit clear_prev = 1'b0;
@@ -282,6 +301,8 @@ module tb_sync_engine;
     mon_tbus();
     if (cycle % 64 == 0) check_lost();
     proto_eval();
+    integ_check();
+    check_cfg();
     step_time();
     drive_slot_side();
     drive_pcfs();
@@ -539,11 +560,12 @@ module tb_sync_engine;
     while (exp_origin.size() != 0 && obs_origin.size() != 0) begin
       exp_origin_t e = exp_origin.pop_front();
       obs_origin_t o = obs_origin.pop_front();
-      if (o.ic != e.ic || ns_diff(
+      bit alt_ok = e.alt && o.ic == e.alt_ic && o.start == e.alt_start;
+      if (!alt_ok && (o.ic != e.ic || ns_diff(
               o.start, e.start_min
           ) < 0 || ns_diff(
               o.start, e.start_max
-          ) > 0 || ns_diff(
+          ) > 0) || ns_diff(
               o.t, e.t_min
           ) < 0 || ns_diff(
               o.t, e.t_max
@@ -715,8 +737,10 @@ module tb_sync_engine;
       return;
     end
     if (!in_sync(s1.st) || ns_diff(e.rel_ns, close) > 0) return;
-    // one IN per channel enters selection: the first, or a higher sync priority [S10]
-    if (!cyc_q[k].slots[e.pcf.ch].vld || e.pcf.f.prio > cyc_q[k].slots[e.pcf.ch].prio)
+    // one IN per channel enters selection: the first, or a higher key [S10]
+    if (!cyc_q[k].slots[e.pcf.ch].vld || model.key_of(e) > in_key(
+            cyc_q[k].slots[e.pcf.ch].memb, cyc_q[k].slots[e.pcf.ch].prio, regs.memb_ignore
+        ))
       cyc_q[k].slots[e.pcf.ch] = '{
           vld: 1'b1,
           memb: e.pcf.f.membership,
@@ -767,7 +791,7 @@ module tb_sync_engine;
     km_ns_t close = close_ns(y);
     int corr;
     logic [31:0] memb_or;
-    int n_sel = select_corr(y.slots, corr, memb_or);
+    int n_sel = select_corr(y.slots, regs.memb_ignore, corr, memb_or);
     obs_corr_t got[$];
     cyc_q[0].corr_done = 1'b1;
     while (obs_corr.size() != 0 && ns_diff(
@@ -840,8 +864,8 @@ module tb_sync_engine;
     st_evt_t st_old = state_at(y.end_ns - 64'd100);
     st_evt_t st_new = state_at(y.end_ns + km_ns_t'(JUDGE_TOL_NS));
     km_sync_state_e want = st_old.st;
-    int sync_n = popcount(y.sync_or);
-    int async_n = popcount(y.async_or);
+    int sync_n = popcount(y.sync_or & ~regs.memb_ignore);
+    int async_n = popcount(y.async_or & ~regs.memb_ignore);
     bit clique = 1'b0;
     bit restart = 1'b0;
     if (y.aborted || y.index < 2 || !in_sync(st_old.st) || !regs.en) return;
@@ -878,6 +902,8 @@ module tb_sync_engine;
            ));
     if (restart) begin
       integ_wait = 1'b1;
+      integ_open = 1'b0;
+      integ_bound = async_n >= int'(y.async_thr) && y.async_thr != 0;
       // origin_clear from the restart, at this cycle end
       if (obs_clear.size() == 0 || ns_diff(
               obs_clear[0], y.end_ns - 64'd20
@@ -1255,18 +1281,119 @@ module tb_sync_engine;
       if (x.in_sched) n_in_sched++;
       else n_out_sched_in++;
     end
-    if (integ_wait && e.pcf.f.pcf_type == PCF_IN) begin
-      km_ns_t start = e.perm - km_ns_t'(regs.expected_pit);
-      exp_origin.push_back('{ic: e.pcf.f.ic, start_min: start, start_max: start, t_min: e.perm,
-                           t_max: e.rel_ns + MAX_LAT_NS, made: ns_q});
-      integ_wait = 1'b0;
-      integrations_exp++;
+    if (integ_open && e.pcf.f.pcf_type == PCF_IN && window_after(e)) integ_close();
+    if (integ_wait && e.pcf.f.pcf_type == PCF_IN && regs.role != KM_ROLE_FREE
+        && popcount(e.pcf.f.membership & ~regs.memb_ignore) != 0) begin
+      integ_candidate(e);
     end else if (regs.role != KM_ROLE_FREE && e.pcf.f.pcf_type == PCF_IN) begin
+      if (integ_wait) n_not_cand++;
       proto_in(e, x1, x2);
     end
     last_logged_memb = e.pcf.f.membership;
     model.live.delete(idx);
     n_logged++;
+  endtask
+
+  // ---------------------------------------------------------------- integration window
+  // release past the window end: INT_WINDOW 0 takes the first candidate only
+  function automatic bit window_after(ref_pcf_t e);
+    return integ_w == 0 || ns_diff(e.rel_ns, integ_first.rel_ns) > integ_w + WIN_EDGE_NS;
+  endfunction
+
+  function automatic void integ_candidate(ref_pcf_t e);
+    longint d;
+    if (!integ_open) begin
+      integ_open  = 1'b1;
+      integ_edge  = 1'b0;
+      integ_w     = int_window(regs, integ_bound);
+      integ_first = e;
+      integ_held  = e;
+      integ_other = e;
+      if (integ_w == 0) integ_close();
+      return;
+    end
+    d = ns_diff(e.rel_ns, integ_first.rel_ns);
+    if (d >= integ_w - WIN_EDGE_NS) begin  // at the end: held either way
+      integ_edge = 1'b1;
+      integ_other = model.key_of(e) > model.key_of(integ_held) ? e : integ_held;
+      return;
+    end
+    if (model.key_of(e) > model.key_of(integ_held)) begin
+      integ_held = e;
+      n_window_repl++;
+    end
+    if (!integ_edge) integ_other = integ_held;
+  endfunction
+
+  // origin from the held candidate: start = perm - expected_pit, one cycle on if it wholly
+  // passed by the close
+  function automatic void origin_of(ref_pcf_t h, output logic [31:0] ic, output km_ns_t start,
+                                    output bit open, output logic [31:0] ic2,
+                                    output km_ns_t start2);
+    km_ns_t close_min = integ_first.perm + km_ns_t'(integ_w);
+    km_ns_t close_max = integ_first.rel_ns + km_ns_t'(integ_w) + km_ns_t'(MAX_LAT_NS);
+    longint dur = longint'(regs.ic_dur);
+    start = h.perm - km_ns_t'(regs.expected_pit);
+    ic = h.pcf.f.ic;
+    start2 = start + km_ns_t'(dur);
+    ic2 = ic + 1;
+    open = 1'b0;
+    if (ns_diff(close_min, start) >= dur) begin
+      start = start2;
+      ic = ic2;
+      n_catch_up++;
+    end else if (ns_diff(close_max, start) >= dur) open = 1'b1;
+  endfunction
+
+  function automatic void integ_close();
+    exp_origin_t o;
+    bit open1, open2;
+    logic [31:0] ic1, ic1b, ic2, ic2b;
+    km_ns_t s1, s1b, s2, s2b;
+    origin_of(integ_held, ic1, s1, open1, ic1b, s1b);
+    origin_of(integ_other, ic2, s2, open2, ic2b, s2b);
+    o.ic = ic1;
+    o.start_min = s1;
+    o.start_max = s1;
+    o.t_min = integ_first.perm + km_ns_t'(integ_w);
+    o.t_max = integ_first.rel_ns + km_ns_t'(integ_w) + km_ns_t'(MAX_LAT_NS);
+    o.made = ns_q;
+    o.alt = open1 || integ_other.id != integ_held.id;
+    o.alt_ic = open1 ? ic1b : ic2;
+    o.alt_start = open1 ? s1b : s2;
+    if (open1 && integ_other.id != integ_held.id) fail("bench: window edge and catch-up both open");
+    exp_origin.push_back(o);
+    integ_open = 1'b0;
+    integ_wait = 1'b0;
+    integ_bound = 1'b0;
+    integrations_exp++;
+  endfunction
+
+  // window closed with no later IN logged: decide once every release before its end is in
+  task automatic integ_check();
+    if (!integ_open || !rst_n) return;
+    if (ns_diff(ns_q, integ_first.rel_ns + km_ns_t'(integ_w)) > 400 && !release_pending(
+            integ_first.rel_ns + km_ns_t'(integ_w + WIN_EDGE_NS + 1)
+        ))
+      integ_close();
+  endtask
+
+  // SYNC_CFG from the registers, CFG_LAT cycles after they last changed
+  task automatic check_cfg();
+    logic [4:0] want;
+    if (!rst_n) return;
+    if (regs != cfg_regs || host_rate != cfg_rate) begin
+      cfg_regs = regs;
+      cfg_rate = host_rate;
+      cfg_cyc  = cycle;
+      return;
+    end
+    if (cycle - cfg_cyc < CFG_LAT) return;
+    want = sync_cfg(regs, cfg_rate);
+    if (status.cfg_err != want) begin
+      fail($sformatf("SYNC_CFG %b, expected %b", status.cfg_err, want));
+      cfg_cyc = cycle;  // once per register setting
+    end else if (cycle - cfg_cyc == CFG_LAT) n_cfg_ok++;
   endtask
 
   // ---------------------------------------------------------------- stimulus helpers
@@ -1378,7 +1505,7 @@ module tb_sync_engine;
 
   function automatic bit busy();
     bit b = model.live.size() != 0 || exp_origin.size() != 0 || obs_origin.size() != 0
-        || exp_rate.size() != 0;
+        || exp_rate.size() != 0 || integ_open;
     for (int c = 0; c < NUM_CH; c++)
     b |= plan_q[c].size() != 0 || exp_evt[c].size() != 0 || exp_slot[c].size() != 0;
     return b;
@@ -1446,6 +1573,8 @@ module tb_sync_engine;
     clear_expected = 1'b0;
     integrations_exp = 0;
     injected_since_reset = 0;
+    integ_open = 1'b0;
+    integ_bound = 1'b0;
     wait_cycles(hold_cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1466,6 +1595,7 @@ module tb_sync_engine;
     end
     regs.en = en;
     integ_wait = en && regs.role != KM_ROLE_FREE;
+    integ_open = 1'b0;
   endtask
 
   // remote SMs as an SC sees them: IN on each channel near ic_start + expected_pit, each SM with
@@ -1586,8 +1716,8 @@ module tb_sync_engine;
     regs.station_mac = 48'h02_00_00_00_00_11;
     regs.role = KM_ROLE_SC;
     regs.sync_domain = DOMAIN;
-    regs.sync_priority = 8'd12;  // above every foreign IN: our echo keeps its queue entry
-    regs.own_membership = 32'h0000_0004;
+    regs.sync_priority = 8'd12;
+    regs.own_membership = 32'hFFFF_FFFF;  // every bit counted: our echo keeps its queue entry
     regs.ic_dur = 32'd10000;
     regs.cc_log2 = 4'd2;
     regs.max_tx_delay = 32'd5000;
@@ -2006,9 +2136,11 @@ module tb_sync_engine;
         "INFO SM startup: CS dispatch %0h, foreign CS %0h, CSO end %0h, CA dispatch %0h, CA perm %0h, CAO end %0h",
         d_cs, p_foreign, t_cso, d_ca, p_ca, t_cao);
     integ_wait = 1'b0;
+    integ_open = 1'b0;
     integrations_exp++;
     exp_origin.push_back('{ic: 0, start_min: t_cao, start_max: t_cao + 64'd100,
-                         t_min: t_cao - 64'd20, t_max: t_cao + 64'd200, made: t_cao});
+                         t_min: t_cao - 64'd20, t_max: t_cao + 64'd200, made: t_cao, alt: 1'b0,
+                         alt_ic: 0, alt_start: 0});
     echo_in = 1'b1;
     while (exp_origin.size() != 0 || obs_origin.size() != 0)
       @(posedge clk);  // match_origins times out
