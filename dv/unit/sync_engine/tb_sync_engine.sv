@@ -1341,7 +1341,6 @@ module tb_sync_engine;
     if (ns_diff(close_min, start) >= dur) begin
       start = start2;
       ic = ic2;
-      n_catch_up++;
     end else if (ns_diff(close_max, start) >= dur) open = 1'b1;
   endfunction
 
@@ -1352,6 +1351,7 @@ module tb_sync_engine;
     km_ns_t s1, s1b, s2, s2b;
     origin_of(integ_held, ic1, s1, open1, ic1b, s1b);
     origin_of(integ_other, ic2, s2, open2, ic2b, s2b);
+    if (s1 != integ_held.perm - km_ns_t'(regs.expected_pit)) n_catch_up++;
     o.ic = ic1;
     o.start_min = s1;
     o.start_max = s1;
@@ -2048,6 +2048,190 @@ module tb_sync_engine;
     drain("PI", 20000);
   endtask
 
+  // IN of membership memb at permanence point perm, presented 300 ns before it
+  function automatic bit plan_in(int c, logic [31:0] ic, logic [7:0] prio, km_ns_t perm,
+                                 logic [31:0] memb);
+    return plan_at(c, PCF_IN, ic, prio, host_rate[c], perm, perm - 64'd300, 80, {1'b1, memb});
+  endfunction
+
+  // the cycle an origin (ic, start) runs into by now
+  task automatic check_cycle(string where, logic [31:0] ic, km_ns_t start);
+    logic [31:0] want = ic + 32'(ns_diff(ns_q, start) / longint'(regs.ic_dur));
+    if (ic_num_q != want)
+      fail($sformatf("%s: cycle number %0h, expected %0h", where, ic_num_q, want));
+  endtask
+
+  task automatic reenable(string where);
+    set_en(1'b0);
+    wait_cycles(40);
+    drain(where, 2000);
+    set_en(1'b1);
+    wait_cycles(20);
+  endtask
+
+  // SYNC_CFG at each bound, engine disabled: each bit on either side [regs.rst]
+  task automatic phase_cfg();
+    km_regs_t saved = regs;
+    km_rate_e [NUM_CH-1:0] saved_rate = host_rate;
+    int n0 = n_cfg_ok;
+    for (int r = 0; r < NUM_RATE; r++) begin
+      longint need = longint'(FRAME_NS[r]) + longint'(regs.wire_delay[1])
+          + longint'(regs.rx_delay[1][r]) + 200;
+      for (int c = 0; c < NUM_CH; c++) host_rate[c] = KM_RATE_10G;
+      host_rate[1] = km_rate_e'(r);
+      for (int k = 0; k < 3; k++) begin
+        @(negedge clk);
+        regs.max_tx_delay = 32'(need - (k == 1 ? 1 : 0));
+        regs.ch_en = k == 2 ? ~3'b010 : '1;  // below the bound on a disabled channel
+        wait_cycles(CFG_LAT + 4);
+      end
+    end
+    regs = saved;
+    host_rate = saved_rate;
+    for (int k = 0; k < 2; k++) begin  // PIT_LOW: expected_pit against precision + 64
+      @(negedge clk);
+      regs.expected_pit = 32'(regs.precision) + 32'(PIT_MARGIN_NS) - 32'(k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    regs = saved;
+    for (int k = 0; k < 2; k++) begin  // PIT_HIGH: expected_pit + precision + 64 against ic_dur
+      @(negedge clk);
+      regs.expected_pit = regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS) - 32'(1 - k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    regs = saved;
+    for (int k = 0; k < 2; k++) begin  // WINDOW_CLAMPED at ic_dur - precision - 64
+      @(negedge clk);
+      regs.int_window = 24'(regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS) + 32'(k));
+      wait_cycles(CFG_LAT + 4);
+    end
+    @(negedge clk);
+    regs.int_window = '1;
+    wait_cycles(CFG_LAT + 4);
+    regs = saved;
+    for (int k = 0; k < 3; k++) begin  // ASYNC_MINORITY: 24 counted bits, threshold 12 and 13
+      @(negedge clk);
+      regs.memb_ignore = 32'h0000_00FF;
+      regs.async_threshold = k == 2 ? 6'd0 : 6'(12 + k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    @(negedge clk);
+    regs = saved;
+    wait_cycles(CFG_LAT + 4);
+    if (n_cfg_ok - n0 < 20) fail($sformatf("SYNC_CFG: %0d settings checked", n_cfg_ok - n0));
+  endtask
+
+  // SC integration window: count first, priority on equal counts, ties keep the earlier, a count
+  // of 0 (MEMB_IGNORE) opens nothing; INT_WINDOW clamped to the bound; catch-up at the bound
+  task automatic phase_window();
+    km_ns_t p0;
+    bit ok = 1'b1;
+    int repl0 = n_window_repl;
+    int catch0 = n_catch_up;
+    int nc0 = n_not_cand;
+    @(negedge clk);
+    regs.int_window = 24'd3000;
+    regs.memb_ignore = 32'hFF00_0000;
+    reenable("before the window cases");
+    check_state("SC window", KM_SS_INTEGRATE);
+    p0 = ns_q + 64'd4000;
+    ok &= plan_in(0, 32'h100, 8'd15, p0 - 64'd1000, 32'h0F00_0000);  // count 0
+    ok &= plan_in(1, 32'h200, 8'd9, p0, 32'h1100_0001);  // count 1: opens
+    ok &= plan_in(0, 32'h300, 8'd1, p0 + 64'd1000, 32'h0000_0006);  // count 2 wins on count
+    ok &= plan_in(1, 32'h400, 8'd4, p0 + 64'd1800, 32'h0000_0030);  // then on priority
+    ok &= plan_in(0, 32'h500, 8'd4, p0 + 64'd2500, 32'h0000_0300);  // tie: the earlier stays
+    ok &= plan_in(1, 32'h600, 8'd15, p0 + 64'd3600, 32'h0000_FFFF);  // after the window
+    if (!ok) fail("bench: window case not planned");
+    traffic_en = 1'b1;
+    drain("window", 12000);
+    check_sync_status("SC after a window");
+    check_cycle("SC after a window", 32'h400, p0 + 64'd1800 - km_ns_t'(regs.expected_pit));
+    if (n_window_repl - repl0 != 2 || n_not_cand - nc0 < 1)
+      fail("bench: window case did not replace twice or skip the count-0 IN");
+    // INT_WINDOW above its bound acts as the bound
+    @(negedge clk);
+    regs.int_window  = '1;
+    regs.memb_ignore = '0;
+    reenable("before the window clamp");
+    p0 = ns_q + 64'd4000;
+    ok = plan_in(0, 32'h700, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_in(1, 32'h800, 8'd5, p0 + 64'd9400, 32'h0000_0003);  // inside the bound
+    ok &= plan_in(0, 32'h900, 8'd5, p0 + 64'd10300, 32'h0000_0007);  // past it
+    if (!ok) fail("bench: window clamp case not planned");
+    drain("window clamp", 20000);
+    check_sync_status("SC after a clamped window");
+    check_cycle("SC after a clamped window", 32'h800, p0 + 64'd9400 - km_ns_t'(regs.expected_pit));
+    // window at the bound: the first IN's cycle has wholly passed at the close
+    @(negedge clk);
+    regs.int_window = 24'(regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS));
+    reenable("before the catch-up");
+    p0 = ns_q + 64'd4000;
+    if (!plan_in(0, 32'hA00, 8'd5, p0, 32'h0000_0001)) fail("bench: catch-up not planned");
+    drain("catch-up", 20000);
+    check_sync_status("SC after the catch-up");
+    check_cycle("SC after the catch-up", 32'hA00, p0 - km_ns_t'(regs.expected_pit));
+    if (n_catch_up - catch0 != 1) fail("bench: the catch-up case took no catch-up");
+    @(negedge clk);
+    regs.int_window = '0;
+    run_cycles(6, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("before the MEMB_IGNORE cycles", KM_SS_STABLE);
+  endtask
+
+  // MEMB_IGNORE in SYNC: masked counts choose the slot and the selection and make the sync count
+  task automatic phase_memb_ignore();
+    km_ns_t x;
+    logic [31:0] n;
+    bit ok = 1'b1;
+    @(negedge clk);
+    regs.memb_ignore = 32'hFFFF_0000;
+    wait_pulse();
+    x = ic_start_q + km_ns_t'(regs.expected_pit);
+    n = ic_num_q;
+    ok &= plan_in(0, n, 8'd1, x - 64'd150, 32'h0000_0003);  // count 2 keeps the slot
+    ok &= plan_at(0, PCF_IN, n, 8'd9, host_rate[0], x + 64'd100, x + 64'd40, 80,
+                  {1'b1, 32'hFFF0_0001});  // count 1, after the first's release
+    ok &= plan_in(1, n, 8'd5, x - 64'd50, 32'h0000_0030);
+    for (int c = 2; c < NUM_CH; c++) ok &= plan_in(c, n, 8'd5, x, 32'hFFFF_0000);  // count 0
+    if (!ok) fail("bench: MEMB_IGNORE cycle not planned");
+    // only ignored bits in schedule: sync count 0, STABLE rides over to SYNC
+    run_cycles(1, 32'h0000_0007, 32'h0);
+    run_cycles(1, 32'hFFFF_0000, 32'h0);
+    run_cycles(1, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("after a cycle of ignored bits", KM_SS_SYNC);
+    @(negedge clk);
+    regs.memb_ignore = '0;
+    run_cycles(6, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("after the MEMB_IGNORE cycles", KM_SS_STABLE);
+    drain("MEMB_IGNORE", 20000);
+  endtask
+
+  // SM in LISTEN with a window open: the coldstart timeout, a CS and a CA in it are ignored
+  task automatic phase_sm_window();
+    km_ns_t t_to, p0;
+    bit ok;
+    @(negedge clk);
+    regs.int_window = 24'd3000;
+    lf_mode = 0;
+    reenable("SM before the window");
+    check_state("SM window", KM_SS_LISTEN);
+    t_to = ns_q + km_ns_t'(regs.coldstart_timeout);
+    p0 = t_to - 64'd1000;
+    ok = plan_in(0, 32'hB00, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_at(1, PCF_CS, 32'h0, 8'd3, host_rate[1], p0 + 64'd500, p0, 80);
+    ok &= plan_at(0, PCF_CA, 32'h0, 8'd3, host_rate[0], p0 + 64'd1500, p0 + 64'd1000, 80);
+    ok &= plan_in(1, 32'hB00, 8'd5, p0 + 64'd2000, 32'h0000_0003);  // wins the window
+    if (!ok) fail("bench: SM window case not planned");
+    traffic_en = 1'b1;
+    drain("SM window", 30000);
+    check_sync_status("SM after a window over its timeout, CS and CA");
+    check_cycle("SM after a window", 32'hB00, p0 + 64'd2000 - km_ns_t'(regs.expected_pit));
+    @(negedge clk);
+    regs.int_window = '0;
+  endtask
+
   task automatic wait_slots(string where, int max_cycles);
     int k = 0;
     bit b = 1'b1;
@@ -2294,6 +2478,7 @@ module tb_sync_engine;
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(20);
+    phase_cfg();
     set_en(1'b1);
     wait_cycles(30);
 
@@ -2313,10 +2498,14 @@ module tb_sync_engine;
     $display("INFO clique phase done at cycle %0d", cycle);
     phase_pi();
     $display("INFO PI phase done at cycle %0d", cycle);
+    phase_window();
+    phase_memb_ignore();
+    $display("INFO window and MEMB_IGNORE phases done at cycle %0d", cycle);
     phase_sm_startup();
     $display("INFO SM startup done at cycle %0d", cycle);
     phase_sm(30);
     $display("INFO SM done at cycle %0d", cycle);
+    phase_sm_window();
     phase_free();
 
     $display("INFO PCFs: %0d sent, %0d refused, %0d logged, %0d not sent (open timing)", n_sent,
@@ -2332,6 +2521,8 @@ module tb_sync_engine;
         "INFO cliques sync %0d async %0d, open %0d; to STABLE %0d; clears on disable %0d; echoes %0d",
         n_sync_clique, n_async_clique, n_clique_ambig, n_stable, n_clears, n_echo);
     $display("INFO log entries on a cycle-origin change (either origin accepted): %0d", n_ambig);
+    $display("INFO integration: %0d window replacements, %0d catch-ups, %0d count-0 INs; SYNC_CFG %0d",
+             n_window_repl, n_catch_up, n_not_cand, n_cfg_ok);
     $display("INFO IN slots of an integration cycle already past its dispatch point: %0d sent",
              n_slot_late_sent);
     if (model.max_queued != 3 * NUM_CH)
