@@ -22,12 +22,6 @@ failures, not counted.
   (SOF 882,013 ns) was still on the pins when ``tx_octets`` was read (882,581 ns). A readback
   race of the testbench, not a wrong count: the readback has no allowance for a frame on the
   pins at the read.
-* unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
-  before integration on the best IN (queue and slot by priority alone, any IN integrates at
-  once, also after an async clique). With those three rules put back in a scratch copy of the
-  RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
-  specified rules it reports 479 (queue order, slot choice, integration point). The model is
-  to follow ``units/sync.rst``.
 
 Not built or not run
 --------------------
@@ -166,6 +160,17 @@ Weaknesses
   the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
   time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
   testbench now adds that lag to the tc.
+* Unit bench dv/unit/sync_engine, where ``units/sync.rst`` leaves the rule open: the window
+  end is "the first candidate's [time] + W" at a pipeline stage, so a candidate released within
+  20 ns of it, and a catch-up compare within the release-to-origin latency of equality, accept
+  either outcome; whether a disable or role change drops the bound window owed after an async
+  clique is not said (not exercised); a count-0 IN in SYNC takes its slot and is selected when
+  no slot counts more (read literally; the design agrees in the one directed cycle); the status
+  membership is taken unmasked. Not checked by the unit bench: the SYNC_CFG refusal of the
+  enabling writes (km_host_regs, outside the unit), a window open over CSO, CAO or
+  listen_timeout in CS_WAIT and CA_WAIT (only LISTEN's timeout, CS and CA are), and an SM
+  restart through CS/CA under random traffic (its own membership has every bit set so its echo
+  keeps the queue entry and random rounds cause no SM clique).
 * formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
   decides); with counts drawn at random the run trips its own environment assumption
   ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The

@@ -784,6 +784,21 @@ TT windows and SN rule sets of two banks in the same frame at the top level (the
 the old bank only to RC policing); trunc (in-frame buffer loss) only on BE frames in the unit
 bench, as its effect on VL receive state is not specified.
 
+Sync engine unit bench
+----------------------
+
+Unit bench ``dv/unit/sync_engine`` (``unit_sync_engine``; ``unit_sync_engine_flight`` with three
+channels), model ``km_sync_ref_pkg.sv`` from ``units/sync.rst`` and ``regs.rst``. Besides the frame
+path, selection, PI loop, cliques and CS/CA startup it follows the IN key (counted bits, then
+priority, MEMB_IGNORE masked) in the queue, the slots and the selection, integration on the best
+candidate of a window (the bound after an async clique, catch-up of a passed cycle), and SYNC_CFG
+against the registers 4 cycles after every change. Directed: SYNC_CFG on both sides of each
+bound; a 3,000 ns window (a count-0 IN, a win on count, one on priority, a tie, one after it);
+INT_WINDOW above the bound; the catch-up at the bound; a slot and a selection decided by masked
+counts and a cycle of ignored bits only; an SM in LISTEN whose coldstart timeout, a CS and a CA
+fall in an open window. Both builds pass (seed 23); with the model's key, slot key, selection
+mask or catch-up undone, the bench fails. Gaps: ``known_issues.rst``.
+
 Buffer manager unit bench: TT frames across a commit
 ----------------------------------------------------
 

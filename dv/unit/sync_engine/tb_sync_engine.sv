@@ -2191,7 +2191,7 @@ module tb_sync_engine;
     ok &= plan_in(0, n, 8'd1, x - 64'd150, 32'h0000_0003);  // count 2 keeps the slot
     ok &= plan_at(0, PCF_IN, n, 8'd9, host_rate[0], x + 64'd100, x + 64'd40, 80,
                   {1'b1, 32'hFFF0_0001});  // count 1, after the first's release
-    ok &= plan_in(1, n, 8'd5, x - 64'd50, 32'h0000_0030);
+    ok &= plan_in(1, n, 8'd5, x - 64'd50, 32'h0003_0030);  // count 2 of 4 bits
     for (int c = 2; c < NUM_CH; c++) ok &= plan_in(c, n, 8'd5, x, 32'hFFFF_0000);  // count 0
     if (!ok) fail("bench: MEMB_IGNORE cycle not planned");
     // only ignored bits in schedule: sync count 0, STABLE rides over to SYNC
