@@ -167,8 +167,8 @@ Weaknesses
   clique is not said (not exercised); a count-0 IN in SYNC takes its slot and is selected when
   no slot counts more (read literally; the design agrees in the one directed cycle); the status
   membership is taken unmasked. Not checked by the unit bench: the SYNC_CFG refusal of the
-  enabling writes (km_host_regs, outside the unit), a window open over CSO, CAO or
-  listen_timeout in CS_WAIT and CA_WAIT (only LISTEN's timeout, CS and CA are), and an SM
+  enabling writes (km_host_regs, outside the unit), a window open over CSO in CS_WAIT or
+  over a running CAO (LISTEN's timeout, CS and CA and CA_WAIT's listen_timeout and CA are), and an SM
   restart through CS/CA under random traffic (its own membership has every bit set so its echo
   keeps the queue entry and random rounds cause no SM clique).
 * formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority

@@ -796,7 +796,7 @@ against the registers 4 cycles after every change. Directed: SYNC_CFG on both si
 bound; a 3,000 ns window (a count-0 IN, a win on count, one on priority, a tie, one after it);
 INT_WINDOW above the bound; the catch-up at the bound; a slot and a selection decided by masked
 counts and a cycle of ignored bits only; an SM in LISTEN whose coldstart timeout, a CS and a CA
-fall in an open window. Both builds pass (seed 23); with the model's key, slot key, selection
+fall in an open window, and one in CA_WAIT with listen_timeout and a CA in it. Both builds pass (seed 23); with the model's key, slot key, selection
 mask or catch-up undone, the bench fails. Gaps: ``known_issues.rst``.
 
 Buffer manager unit bench: TT frames across a commit

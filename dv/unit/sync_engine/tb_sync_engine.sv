@@ -2228,6 +2228,28 @@ module tb_sync_engine;
     drain("SM window", 30000);
     check_sync_status("SM after a window over its timeout, CS and CA");
     check_cycle("SM after a window", 32'hB00, p0 + 64'd2000 - km_ns_t'(regs.expected_pit));
+    // CA_WAIT: listen_timeout and a CA in an open window are ignored
+    reenable("SM before the CA_WAIT window");
+    lf_mode = 2;
+    p0 = ns_q + 64'd6000;
+    if (!plan_at(0, PCF_CS, 32'h0, 8'd3, host_rate[0], p0, p0 - 64'd1500, 80))
+      fail("bench: CS for the CA_WAIT window not planned");
+    t_to = p0 + km_ns_t'(regs.cs_offset);  // CSO end: CA request, CA_WAIT
+    expect_csca(PCF_CA, cycle + ns_diff(t_to, ns_q) / 2, 200, t_to + km_ns_t'(regs.lead),
+                t_to + km_ns_t'(regs.lead) + 64'd200);
+    wait_slots("CA before the CA_WAIT window", int'(ns_diff(t_to, ns_q) / 2) + 2000);
+    check_state("SM in CA_WAIT", KM_SS_CA_WAIT);
+    lf_mode = 0;
+    t_to = t_to + km_ns_t'(regs.listen_timeout);
+    p0 = t_to - 64'd1000;
+    ok = plan_in(0, 32'hC00, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_at(1, PCF_CA, 32'h0, 8'd3, host_rate[1], p0 + 64'd500, p0, 80);
+    ok &= plan_in(1, 32'hC00, 8'd5, p0 + 64'd1500, 32'h0000_0003);
+    if (!ok) fail("bench: CA_WAIT window case not planned");
+    drain("SM CA_WAIT window", 30000);
+    check_sync_status("SM after a window over listen_timeout and a CA");
+    check_cycle("SM after the CA_WAIT window", 32'hC00,
+                p0 + 64'd1500 - km_ns_t'(regs.expected_pit));
     @(negedge clk);
     regs.int_window = '0;
   endtask
