@@ -1,5 +1,5 @@
 // Unit bench of km_sync_engine against km_sync_ref_pkg: PCF acceptance, permanence order and the
-// log, PCF slots, integration, per-cycle correction, PI rate loop, clique detection, CS/CA startup.
+// log, PCF slots, integration window, SYNC_CFG, correction, PI loop, cliques, CS/CA startup.
 `timescale 1ns / 1ps
 module tb_sync_engine;
   import km_pkg::*;
@@ -22,6 +22,8 @@ module tb_sync_engine;
   localparam longint WATCHDOG = 1600000;
   localparam logic [7:0] DOMAIN = 8'h5A;
   localparam int LOG_INDEX_ADDR = 4 * PERM_LOG;
+  localparam int WIN_EDGE_NS = 20;  // a candidate released this close to the window end is open
+  localparam int CFG_LAT = 4;  // cycles from a register change to SYNC_CFG
 
   logic                         clk = 1'b0;
   logic                         rst_n;
@@ -93,6 +95,9 @@ module tb_sync_engine;
     km_ns_t      t_min;
     km_ns_t      t_max;
     km_ns_t      made;
+    bit          alt;        // the other side of an open window edge or catch-up compare
+    logic [31:0] alt_ic;
+    km_ns_t      alt_start;
   } exp_origin_t;
 
   typedef struct {
@@ -193,7 +198,21 @@ module tb_sync_engine;
   int n_clamp = 0;
   int n_csca_ok = 0;
   obs_corr_t obs_corr[$];
-  bit integ_wait = 1'b0;  // next released IN integrates
+  bit integ_wait = 1'b0;  // in an integrating state: the next candidate opens the window
+  bit integ_open = 1'b0;
+  bit integ_bound = 1'b0;  // next window is the bound (after an async clique restart)
+  bit integ_edge = 1'b0;  // a candidate at the window end: either held one is accepted
+  longint integ_w = 0;
+  ref_pcf_t integ_first;
+  ref_pcf_t integ_held;
+  ref_pcf_t integ_other;  // held had the edge candidate gone the other way
+  int n_window_repl = 0;
+  int n_catch_up = 0;
+  int n_not_cand = 0;
+  int n_cfg_ok = 0;
+  km_regs_t cfg_regs;
+  km_rate_e [NUM_CH-1:0] cfg_rate;
+  longint cfg_cyc = 0;
   bit clear_expected = 1'b0;
   longint clear_deadline = 0;
   bit clear_prev = 1'b0;
@@ -282,6 +301,8 @@ module tb_sync_engine;
     mon_tbus();
     if (cycle % 64 == 0) check_lost();
     proto_eval();
+    integ_check();
+    check_cfg();
     step_time();
     drive_slot_side();
     drive_pcfs();
@@ -539,11 +560,12 @@ module tb_sync_engine;
     while (exp_origin.size() != 0 && obs_origin.size() != 0) begin
       exp_origin_t e = exp_origin.pop_front();
       obs_origin_t o = obs_origin.pop_front();
-      if (o.ic != e.ic || ns_diff(
+      bit alt_ok = e.alt && o.ic == e.alt_ic && o.start == e.alt_start;
+      if (!alt_ok && (o.ic != e.ic || ns_diff(
               o.start, e.start_min
           ) < 0 || ns_diff(
               o.start, e.start_max
-          ) > 0 || ns_diff(
+          ) > 0) || ns_diff(
               o.t, e.t_min
           ) < 0 || ns_diff(
               o.t, e.t_max
@@ -715,8 +737,10 @@ module tb_sync_engine;
       return;
     end
     if (!in_sync(s1.st) || ns_diff(e.rel_ns, close) > 0) return;
-    // one IN per channel enters selection: the first, or a higher sync priority [S10]
-    if (!cyc_q[k].slots[e.pcf.ch].vld || e.pcf.f.prio > cyc_q[k].slots[e.pcf.ch].prio)
+    // one IN per channel enters selection: the first, or a higher key [S10]
+    if (!cyc_q[k].slots[e.pcf.ch].vld || model.key_of(e) > in_key(
+            cyc_q[k].slots[e.pcf.ch].memb, cyc_q[k].slots[e.pcf.ch].prio, regs.memb_ignore
+        ))
       cyc_q[k].slots[e.pcf.ch] = '{
           vld: 1'b1,
           memb: e.pcf.f.membership,
@@ -767,7 +791,7 @@ module tb_sync_engine;
     km_ns_t close = close_ns(y);
     int corr;
     logic [31:0] memb_or;
-    int n_sel = select_corr(y.slots, corr, memb_or);
+    int n_sel = select_corr(y.slots, regs.memb_ignore, corr, memb_or);
     obs_corr_t got[$];
     cyc_q[0].corr_done = 1'b1;
     while (obs_corr.size() != 0 && ns_diff(
@@ -840,8 +864,8 @@ module tb_sync_engine;
     st_evt_t st_old = state_at(y.end_ns - 64'd100);
     st_evt_t st_new = state_at(y.end_ns + km_ns_t'(JUDGE_TOL_NS));
     km_sync_state_e want = st_old.st;
-    int sync_n = popcount(y.sync_or);
-    int async_n = popcount(y.async_or);
+    int sync_n = popcount(y.sync_or & ~regs.memb_ignore);
+    int async_n = popcount(y.async_or & ~regs.memb_ignore);
     bit clique = 1'b0;
     bit restart = 1'b0;
     if (y.aborted || y.index < 2 || !in_sync(st_old.st) || !regs.en) return;
@@ -878,6 +902,8 @@ module tb_sync_engine;
            ));
     if (restart) begin
       integ_wait = 1'b1;
+      integ_open = 1'b0;
+      integ_bound = async_n >= int'(y.async_thr) && y.async_thr != 0;
       // origin_clear from the restart, at this cycle end
       if (obs_clear.size() == 0 || ns_diff(
               obs_clear[0], y.end_ns - 64'd20
@@ -1255,18 +1281,119 @@ module tb_sync_engine;
       if (x.in_sched) n_in_sched++;
       else n_out_sched_in++;
     end
-    if (integ_wait && e.pcf.f.pcf_type == PCF_IN) begin
-      km_ns_t start = e.perm - km_ns_t'(regs.expected_pit);
-      exp_origin.push_back('{ic: e.pcf.f.ic, start_min: start, start_max: start, t_min: e.perm,
-                           t_max: e.rel_ns + MAX_LAT_NS, made: ns_q});
-      integ_wait = 1'b0;
-      integrations_exp++;
+    if (integ_open && e.pcf.f.pcf_type == PCF_IN && window_after(e)) integ_close();
+    if (integ_wait && e.pcf.f.pcf_type == PCF_IN && regs.role != KM_ROLE_FREE
+        && popcount(e.pcf.f.membership & ~regs.memb_ignore) != 0) begin
+      integ_candidate(e);
     end else if (regs.role != KM_ROLE_FREE && e.pcf.f.pcf_type == PCF_IN) begin
+      if (integ_wait) n_not_cand++;
       proto_in(e, x1, x2);
     end
     last_logged_memb = e.pcf.f.membership;
     model.live.delete(idx);
     n_logged++;
+  endtask
+
+  // ---------------------------------------------------------------- integration window
+  // release past the window end: INT_WINDOW 0 takes the first candidate only
+  function automatic bit window_after(ref_pcf_t e);
+    return integ_w == 0 || ns_diff(e.rel_ns, integ_first.rel_ns) > integ_w + WIN_EDGE_NS;
+  endfunction
+
+  function automatic void integ_candidate(ref_pcf_t e);
+    longint d;
+    if (!integ_open) begin
+      integ_open  = 1'b1;
+      integ_edge  = 1'b0;
+      integ_w     = int_window(regs, integ_bound);
+      integ_first = e;
+      integ_held  = e;
+      integ_other = e;
+      if (integ_w == 0) integ_close();
+      return;
+    end
+    d = ns_diff(e.rel_ns, integ_first.rel_ns);
+    if (d >= integ_w - WIN_EDGE_NS) begin  // at the end: held either way
+      integ_edge = 1'b1;
+      integ_other = model.key_of(e) > model.key_of(integ_held) ? e : integ_held;
+      return;
+    end
+    if (model.key_of(e) > model.key_of(integ_held)) begin
+      integ_held = e;
+      n_window_repl++;
+    end
+    if (!integ_edge) integ_other = integ_held;
+  endfunction
+
+  // origin from the held candidate: start = perm - expected_pit, one cycle on if it wholly
+  // passed by the close
+  function automatic void origin_of(ref_pcf_t h, output logic [31:0] ic, output km_ns_t start,
+                                    output bit open, output logic [31:0] ic2,
+                                    output km_ns_t start2);
+    km_ns_t close_min = integ_first.perm + km_ns_t'(integ_w);
+    km_ns_t close_max = integ_first.rel_ns + km_ns_t'(integ_w) + km_ns_t'(MAX_LAT_NS);
+    longint dur = longint'(regs.ic_dur);
+    start = h.perm - km_ns_t'(regs.expected_pit);
+    ic = h.pcf.f.ic;
+    start2 = start + km_ns_t'(dur);
+    ic2 = ic + 1;
+    open = 1'b0;
+    if (ns_diff(close_min, start) >= dur) begin
+      start = start2;
+      ic = ic2;
+    end else if (ns_diff(close_max, start) >= dur) open = 1'b1;
+  endfunction
+
+  function automatic void integ_close();
+    exp_origin_t o;
+    bit open1, open2;
+    logic [31:0] ic1, ic1b, ic2, ic2b;
+    km_ns_t s1, s1b, s2, s2b;
+    origin_of(integ_held, ic1, s1, open1, ic1b, s1b);
+    origin_of(integ_other, ic2, s2, open2, ic2b, s2b);
+    if (s1 != integ_held.perm - km_ns_t'(regs.expected_pit)) n_catch_up++;
+    o.ic = ic1;
+    o.start_min = s1;
+    o.start_max = s1;
+    o.t_min = integ_first.perm + km_ns_t'(integ_w);
+    o.t_max = integ_first.rel_ns + km_ns_t'(integ_w) + km_ns_t'(MAX_LAT_NS);
+    o.made = ns_q;
+    o.alt = open1 || integ_other.id != integ_held.id;
+    o.alt_ic = open1 ? ic1b : ic2;
+    o.alt_start = open1 ? s1b : s2;
+    if (open1 && integ_other.id != integ_held.id) fail("bench: window edge and catch-up both open");
+    exp_origin.push_back(o);
+    integ_open = 1'b0;
+    integ_wait = 1'b0;
+    integ_bound = 1'b0;
+    integrations_exp++;
+  endfunction
+
+  // window closed with no later IN logged: decide once every release before its end is in
+  task automatic integ_check();
+    if (!integ_open || !rst_n) return;
+    if (ns_diff(ns_q, integ_first.rel_ns + km_ns_t'(integ_w)) > 400 && !release_pending(
+            integ_first.rel_ns + km_ns_t'(integ_w + WIN_EDGE_NS + 1)
+        ))
+      integ_close();
+  endtask
+
+  // SYNC_CFG from the registers, CFG_LAT cycles after they last changed
+  task automatic check_cfg();
+    logic [4:0] want;
+    if (!rst_n) return;
+    if (regs != cfg_regs || host_rate != cfg_rate) begin
+      cfg_regs = regs;
+      cfg_rate = host_rate;
+      cfg_cyc  = cycle;
+      return;
+    end
+    if (cycle - cfg_cyc < CFG_LAT) return;
+    want = sync_cfg(regs, cfg_rate);
+    if (status.cfg_err != want) begin
+      fail($sformatf("SYNC_CFG %b, expected %b", status.cfg_err, want));
+      cfg_cyc = cycle;  // once per register setting
+    end else if (cycle - cfg_cyc == CFG_LAT) n_cfg_ok++;
   endtask
 
   // ---------------------------------------------------------------- stimulus helpers
@@ -1378,7 +1505,7 @@ module tb_sync_engine;
 
   function automatic bit busy();
     bit b = model.live.size() != 0 || exp_origin.size() != 0 || obs_origin.size() != 0
-        || exp_rate.size() != 0;
+        || exp_rate.size() != 0 || integ_open;
     for (int c = 0; c < NUM_CH; c++)
     b |= plan_q[c].size() != 0 || exp_evt[c].size() != 0 || exp_slot[c].size() != 0;
     return b;
@@ -1446,6 +1573,8 @@ module tb_sync_engine;
     clear_expected = 1'b0;
     integrations_exp = 0;
     injected_since_reset = 0;
+    integ_open = 1'b0;
+    integ_bound = 1'b0;
     wait_cycles(hold_cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1466,6 +1595,7 @@ module tb_sync_engine;
     end
     regs.en = en;
     integ_wait = en && regs.role != KM_ROLE_FREE;
+    integ_open = 1'b0;
   endtask
 
   // remote SMs as an SC sees them: IN on each channel near ic_start + expected_pit, each SM with
@@ -1586,8 +1716,8 @@ module tb_sync_engine;
     regs.station_mac = 48'h02_00_00_00_00_11;
     regs.role = KM_ROLE_SC;
     regs.sync_domain = DOMAIN;
-    regs.sync_priority = 8'd12;  // above every foreign IN: our echo keeps its queue entry
-    regs.own_membership = 32'h0000_0004;
+    regs.sync_priority = 8'd12;
+    regs.own_membership = 32'hFFFF_FFFF;  // every bit counted: our echo keeps its queue entry
     regs.ic_dur = 32'd10000;
     regs.cc_log2 = 4'd2;
     regs.max_tx_delay = 32'd5000;
@@ -1918,6 +2048,212 @@ module tb_sync_engine;
     drain("PI", 20000);
   endtask
 
+  // IN of membership memb at permanence point perm, presented 300 ns before it
+  function automatic bit plan_in(int c, logic [31:0] ic, logic [7:0] prio, km_ns_t perm,
+                                 logic [31:0] memb);
+    return plan_at(c, PCF_IN, ic, prio, host_rate[c], perm, perm - 64'd300, 80, {1'b1, memb});
+  endfunction
+
+  // the cycle an origin (ic, start) runs into by now
+  task automatic check_cycle(string where, logic [31:0] ic, km_ns_t start);
+    logic [31:0] want = ic + 32'(ns_diff(ns_q, start) / longint'(regs.ic_dur));
+    if (ic_num_q != want)
+      fail($sformatf("%s: cycle number %0h, expected %0h", where, ic_num_q, want));
+  endtask
+
+  task automatic reenable(string where);
+    set_en(1'b0);
+    wait_cycles(40);
+    drain(where, 2000);
+    set_en(1'b1);
+    wait_cycles(20);
+  endtask
+
+  // SYNC_CFG at each bound, engine disabled: each bit on either side [regs.rst]
+  task automatic phase_cfg();
+    km_regs_t saved = regs;
+    km_rate_e [NUM_CH-1:0] saved_rate = host_rate;
+    int n0 = n_cfg_ok;
+    for (int r = 0; r < NUM_RATE; r++) begin
+      longint need = longint'(FRAME_NS[r]) + longint'(regs.wire_delay[1])
+          + longint'(regs.rx_delay[1][r]) + 200;
+      for (int c = 0; c < NUM_CH; c++) host_rate[c] = KM_RATE_10G;
+      host_rate[1] = km_rate_e'(r);
+      for (int k = 0; k < 3; k++) begin
+        @(negedge clk);
+        regs.max_tx_delay = 32'(need - (k == 1 ? 1 : 0));
+        regs.ch_en = k == 2 ? ~3'b010 : '1;  // below the bound on a disabled channel
+        wait_cycles(CFG_LAT + 4);
+      end
+    end
+    regs = saved;
+    host_rate = saved_rate;
+    for (int k = 0; k < 2; k++) begin  // PIT_LOW: expected_pit against precision + 64
+      @(negedge clk);
+      regs.expected_pit = 32'(regs.precision) + 32'(PIT_MARGIN_NS) - 32'(k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    regs = saved;
+    for (int k = 0; k < 2; k++) begin  // PIT_HIGH: expected_pit + precision + 64 against ic_dur
+      @(negedge clk);
+      regs.expected_pit = regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS) - 32'(1 - k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    regs = saved;
+    for (int k = 0; k < 2; k++) begin  // WINDOW_CLAMPED at ic_dur - precision - 64
+      @(negedge clk);
+      regs.int_window = 24'(regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS) + 32'(k));
+      wait_cycles(CFG_LAT + 4);
+    end
+    @(negedge clk);
+    regs.int_window = '1;
+    wait_cycles(CFG_LAT + 4);
+    regs = saved;
+    for (int k = 0; k < 3; k++) begin  // ASYNC_MINORITY: 24 counted bits, threshold 12 and 13
+      @(negedge clk);
+      regs.memb_ignore = 32'h0000_00FF;
+      regs.async_threshold = k == 2 ? 6'd0 : 6'(12 + k);
+      wait_cycles(CFG_LAT + 4);
+    end
+    @(negedge clk);
+    regs = saved;
+    wait_cycles(CFG_LAT + 4);
+    if (n_cfg_ok - n0 < 20) fail($sformatf("SYNC_CFG: %0d settings checked", n_cfg_ok - n0));
+  endtask
+
+  // SC integration window: count first, priority on equal counts, ties keep the earlier, a count
+  // of 0 (MEMB_IGNORE) opens nothing; INT_WINDOW clamped to the bound; catch-up at the bound
+  task automatic phase_window();
+    km_ns_t p0;
+    bit ok = 1'b1;
+    int repl0 = n_window_repl;
+    int catch0 = n_catch_up;
+    int nc0 = n_not_cand;
+    @(negedge clk);
+    regs.int_window = 24'd3000;
+    regs.memb_ignore = 32'hFF00_0000;
+    reenable("before the window cases");
+    check_state("SC window", KM_SS_INTEGRATE);
+    p0 = ns_q + 64'd4000;
+    ok &= plan_in(0, 32'h100, 8'd15, p0 - 64'd1000, 32'h0F00_0000);  // count 0
+    ok &= plan_in(1, 32'h200, 8'd9, p0, 32'h1100_0001);  // count 1: opens
+    ok &= plan_in(0, 32'h300, 8'd1, p0 + 64'd1000, 32'h0000_0006);  // count 2 wins on count
+    ok &= plan_in(1, 32'h400, 8'd4, p0 + 64'd1800, 32'h0000_0030);  // then on priority
+    ok &= plan_in(0, 32'h500, 8'd4, p0 + 64'd2500, 32'h0000_0300);  // tie: the earlier stays
+    ok &= plan_in(1, 32'h600, 8'd15, p0 + 64'd3600, 32'h0000_FFFF);  // after the window
+    if (!ok) fail("bench: window case not planned");
+    traffic_en = 1'b1;
+    drain("window", 12000);
+    check_sync_status("SC after a window");
+    check_cycle("SC after a window", 32'h400, p0 + 64'd1800 - km_ns_t'(regs.expected_pit));
+    if (n_window_repl - repl0 != 2 || n_not_cand - nc0 < 1)
+      fail("bench: window case did not replace twice or skip the count-0 IN");
+    // INT_WINDOW above its bound acts as the bound
+    @(negedge clk);
+    regs.int_window  = '1;
+    regs.memb_ignore = '0;
+    reenable("before the window clamp");
+    p0 = ns_q + 64'd4000;
+    ok = plan_in(0, 32'h700, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_in(1, 32'h800, 8'd5, p0 + 64'd9400, 32'h0000_0003);  // inside the bound
+    ok &= plan_in(0, 32'h900, 8'd5, p0 + 64'd10300, 32'h0000_0007);  // past it
+    if (!ok) fail("bench: window clamp case not planned");
+    drain("window clamp", 20000);
+    check_sync_status("SC after a clamped window");
+    check_cycle("SC after a clamped window", 32'h800, p0 + 64'd9400 - km_ns_t'(regs.expected_pit));
+    // window at the bound: the first IN's cycle has wholly passed at the close
+    @(negedge clk);
+    regs.int_window = 24'(regs.ic_dur - 32'(regs.precision) - 32'(PIT_MARGIN_NS));
+    reenable("before the catch-up");
+    p0 = ns_q + 64'd4000;
+    if (!plan_in(0, 32'hA00, 8'd5, p0, 32'h0000_0001)) fail("bench: catch-up not planned");
+    drain("catch-up", 20000);
+    check_sync_status("SC after the catch-up");
+    check_cycle("SC after the catch-up", 32'hA00, p0 - km_ns_t'(regs.expected_pit));
+    if (n_catch_up - catch0 != 1) fail("bench: the catch-up case took no catch-up");
+    @(negedge clk);
+    regs.int_window = '0;
+    run_cycles(6, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("before the MEMB_IGNORE cycles", KM_SS_STABLE);
+  endtask
+
+  // MEMB_IGNORE in SYNC: masked counts choose the slot and the selection and make the sync count
+  task automatic phase_memb_ignore();
+    km_ns_t x;
+    logic [31:0] n;
+    bit ok = 1'b1;
+    @(negedge clk);
+    regs.memb_ignore = 32'hFFFF_0000;
+    wait_pulse();
+    x = ic_start_q + km_ns_t'(regs.expected_pit);
+    n = ic_num_q;
+    ok &= plan_in(0, n, 8'd1, x - 64'd150, 32'h0000_0003);  // count 2 keeps the slot
+    ok &= plan_at(0, PCF_IN, n, 8'd9, host_rate[0], x + 64'd100, x + 64'd40, 80,
+                  {1'b1, 32'hFFF0_0001});  // count 1, after the first's release
+    ok &= plan_in(1, n, 8'd5, x - 64'd50, 32'h0003_0030);  // count 2 of 4 bits
+    for (int c = 2; c < NUM_CH; c++) ok &= plan_in(c, n, 8'd5, x, 32'hFFFF_0000);  // count 0
+    if (!ok) fail("bench: MEMB_IGNORE cycle not planned");
+    // only ignored bits in schedule: sync count 0, STABLE rides over to SYNC
+    run_cycles(1, 32'h0000_0007, 32'h0);
+    run_cycles(1, 32'hFFFF_0000, 32'h0);
+    run_cycles(1, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("after a cycle of ignored bits", KM_SS_SYNC);
+    @(negedge clk);
+    regs.memb_ignore = '0;
+    run_cycles(6, 32'h0000_0007, 32'h0);
+    wait_cycles(1000);
+    check_state("after the MEMB_IGNORE cycles", KM_SS_STABLE);
+    drain("MEMB_IGNORE", 20000);
+  endtask
+
+  // SM in LISTEN with a window open: the coldstart timeout, a CS and a CA in it are ignored
+  task automatic phase_sm_window();
+    km_ns_t t_to, p0;
+    bit ok;
+    @(negedge clk);
+    regs.int_window = 24'd3000;
+    lf_mode = 0;
+    reenable("SM before the window");
+    check_state("SM window", KM_SS_LISTEN);
+    t_to = ns_q + km_ns_t'(regs.coldstart_timeout);
+    p0 = t_to - 64'd1000;
+    ok = plan_in(0, 32'hB00, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_at(1, PCF_CS, 32'h0, 8'd3, host_rate[1], p0 + 64'd500, p0, 80);
+    ok &= plan_at(0, PCF_CA, 32'h0, 8'd3, host_rate[0], p0 + 64'd1500, p0 + 64'd1000, 80);
+    ok &= plan_in(1, 32'hB00, 8'd5, p0 + 64'd2000, 32'h0000_0003);  // wins the window
+    if (!ok) fail("bench: SM window case not planned");
+    traffic_en = 1'b1;
+    drain("SM window", 30000);
+    check_sync_status("SM after a window over its timeout, CS and CA");
+    check_cycle("SM after a window", 32'hB00, p0 + 64'd2000 - km_ns_t'(regs.expected_pit));
+    // CA_WAIT: listen_timeout and a CA in an open window are ignored
+    reenable("SM before the CA_WAIT window");
+    lf_mode = 2;
+    p0 = ns_q + 64'd6000;
+    if (!plan_at(0, PCF_CS, 32'h0, 8'd3, host_rate[0], p0, p0 - 64'd1500, 80))
+      fail("bench: CS for the CA_WAIT window not planned");
+    t_to = p0 + km_ns_t'(regs.cs_offset);  // CSO end: CA request, CA_WAIT
+    expect_csca(PCF_CA, cycle + ns_diff(t_to, ns_q) / 2, 200, t_to + km_ns_t'(regs.lead),
+                t_to + km_ns_t'(regs.lead) + 64'd200);
+    wait_slots("CA before the CA_WAIT window", int'(ns_diff(t_to, ns_q) / 2) + 2000);
+    check_state("SM in CA_WAIT", KM_SS_CA_WAIT);
+    lf_mode = 0;
+    t_to = t_to + km_ns_t'(regs.listen_timeout);
+    p0 = t_to - 64'd1000;
+    ok = plan_in(0, 32'hC00, 8'd5, p0, 32'h0000_0001);
+    ok &= plan_at(1, PCF_CA, 32'h0, 8'd3, host_rate[1], p0 + 64'd500, p0, 80);
+    ok &= plan_in(1, 32'hC00, 8'd5, p0 + 64'd1500, 32'h0000_0003);
+    if (!ok) fail("bench: CA_WAIT window case not planned");
+    drain("SM CA_WAIT window", 30000);
+    check_sync_status("SM after a window over listen_timeout and a CA");
+    check_cycle("SM after the CA_WAIT window", 32'hC00,
+                p0 + 64'd1500 - km_ns_t'(regs.expected_pit));
+    @(negedge clk);
+    regs.int_window = '0;
+  endtask
+
   task automatic wait_slots(string where, int max_cycles);
     int k = 0;
     bit b = 1'b1;
@@ -2006,9 +2342,11 @@ module tb_sync_engine;
         "INFO SM startup: CS dispatch %0h, foreign CS %0h, CSO end %0h, CA dispatch %0h, CA perm %0h, CAO end %0h",
         d_cs, p_foreign, t_cso, d_ca, p_ca, t_cao);
     integ_wait = 1'b0;
+    integ_open = 1'b0;
     integrations_exp++;
     exp_origin.push_back('{ic: 0, start_min: t_cao, start_max: t_cao + 64'd100,
-                         t_min: t_cao - 64'd20, t_max: t_cao + 64'd200, made: t_cao});
+                         t_min: t_cao - 64'd20, t_max: t_cao + 64'd200, made: t_cao, alt: 1'b0,
+                         alt_ic: 0, alt_start: 0});
     echo_in = 1'b1;
     while (exp_origin.size() != 0 || obs_origin.size() != 0)
       @(posedge clk);  // match_origins times out
@@ -2162,6 +2500,7 @@ module tb_sync_engine;
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(20);
+    phase_cfg();
     set_en(1'b1);
     wait_cycles(30);
 
@@ -2181,10 +2520,14 @@ module tb_sync_engine;
     $display("INFO clique phase done at cycle %0d", cycle);
     phase_pi();
     $display("INFO PI phase done at cycle %0d", cycle);
+    phase_window();
+    phase_memb_ignore();
+    $display("INFO window and MEMB_IGNORE phases done at cycle %0d", cycle);
     phase_sm_startup();
     $display("INFO SM startup done at cycle %0d", cycle);
     phase_sm(30);
     $display("INFO SM done at cycle %0d", cycle);
+    phase_sm_window();
     phase_free();
 
     $display("INFO PCFs: %0d sent, %0d refused, %0d logged, %0d not sent (open timing)", n_sent,
@@ -2200,6 +2543,8 @@ module tb_sync_engine;
         "INFO cliques sync %0d async %0d, open %0d; to STABLE %0d; clears on disable %0d; echoes %0d",
         n_sync_clique, n_async_clique, n_clique_ambig, n_stable, n_clears, n_echo);
     $display("INFO log entries on a cycle-origin change (either origin accepted): %0d", n_ambig);
+    $display("INFO integration: %0d window replacements, %0d catch-ups, %0d count-0 INs; SYNC_CFG %0d",
+             n_window_repl, n_catch_up, n_not_cand, n_cfg_ok);
     $display("INFO IN slots of an integration cycle already past its dispatch point: %0d sent",
              n_slot_late_sent);
     if (model.max_queued != 3 * NUM_CH)
