@@ -27,7 +27,9 @@ Not built or not run
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
 * ``make test`` takes about 55 CPU-minutes (52 tests; ``.ci/run`` 12 min 36 s on 8 cores): on a
-  2-core machine about half an hour, more than the ten minutes aimed at there.
+  2-core machine about half an hour, more than the ten minutes aimed at there. The commit and
+  host-interface tests of ``dv/tb/commit_load.mk`` and ``dv/tb/commit_cases.mk`` (10 tests) add
+  about 15-25 CPU-minutes, most of it tb_commit_load_flight; not yet timed in a whole run.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 
@@ -43,8 +45,7 @@ Not covered by a project test
 * Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
   ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
   holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14 at the target; a new cycle origin re-checks): no
-  top-level test.
+* A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
 * The release of the retired bank after the settle pass: covered only through DONE being read
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
@@ -144,9 +145,6 @@ Weaknesses
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
-* ``km_buf_txq`` synthesized alone in the flight configuration (before placement): the RC/BE
-  queue-link RAM's write data drives its 32 macros unbuffered and misses 2 ns by 894 ps; the
-  layout's buffering is expected to fix it, not checked.
 * Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.
