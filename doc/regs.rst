@@ -174,14 +174,18 @@ bits     name        meaning
 3        CHECKING    image being read and checked, or the arm decision pending
 4        DONE        the last commit switched and released the retired bank
 5        FAILED      the last commit failed; CODE says why
+6        FROZEN      armed and past the point of no return (LEAD + 128 ns before the target
+                     cycle start): COMMIT_CYCLE, IC_DUR and CC_LOG2 writes answer ERR, and the
+                     swap lands on the target
 8        ACTIVE      active bank
 15:12    CODE        0 none, 1 CRC mismatch, 2 dispatch count > NUM_SCHED, 3 dispatch offset
                      not above the previous, 4 dispatch offset ≥ IC_DUR << CC_LOG2,
                      5 acceptance count > NUM_ACC, 6 acceptance open below the previous,
                      7 open ≥ close, 8 more than 8 windows occupied, 9 table-bus timeout,
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
-                     armed, 12 no cycle origin, 13 IC_DUR or CC_LOG2 changed between COMMIT
-                     and the swap, 14 target cycle reached without sync (``sync_ok`` low)
+                     armed (or a move still waiting at the point of no return), 12 no cycle
+                     origin, 13 IC_DUR or CC_LOG2 changed between COMMIT and the point of no
+                     return, 14 no sync (``sync_ok`` low) at the point of no return
 17:16    ERR_CH      channel of a table error (codes 2-9)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================
@@ -195,8 +199,10 @@ controller reads the image back over the table bus (about 7 core cycles per word
 and arms if the target starts at least COMMIT_LEAD ns after that; at the target cycle start all
 units switch banks and rates together. After TRANSITION ns, once the buffer has no settle of
 the retired bank's frames pending, the retired bank, now the shadow, unlocks and COMMIT_DONE is
-raised; arming also waits for that settle (both within about 128 + 12 NUM_VL core cycles). While armed, writing COMMIT_CYCLE moves the target if the
-lead still holds, else it ends the commit with a late error. BANK still sets the active bank
+raised; arming also waits for that settle (both within about 128 + 13 NUM_VL core cycles).
+While armed and before FROZEN, writing COMMIT_CYCLE moves the target if the lead still holds,
+else it ends the commit with a late error; from FROZEN on the write answers ERR and the target
+stays, since the new bank's first dispatches are being staged. BANK still sets the active bank
 directly while CTRL.EN = 0. COMMIT reads 0. The image order is in the host unit section and the
 specification's Tables section.
 

@@ -143,6 +143,7 @@
 #define KM_COMMIT_STATUS_CHECKING (1u << 3)
 #define KM_COMMIT_STATUS_DONE  (1u << 4)
 #define KM_COMMIT_STATUS_FAILED (1u << 5)
+#define KM_COMMIT_STATUS_FROZEN (1u << 6) /* past the point of no return */
 #define KM_COMMIT_STATUS_ACTIVE (1u << 8)
 #define KM_COMMIT_STATUS_CODE_SHIFT 12
 #define KM_COMMIT_STATUS_CODE_MASK 0x0000F000u

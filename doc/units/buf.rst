@@ -231,17 +231,26 @@ LEAD before the boundary, so a VL that moves channel must have its copy in the n
 ring before the swap; appending only after it would miss every dispatch within LEAD of the
 boundary. So a settle before the swap stays, and its effects are undone when the epoch they
 belong to ends without its swap: armed falling without a swap (a late or lost-sync end) or the
-target cycle changing while armed.
+target cycle changing while armed. The commit's point of no return (host section) lies before
+N's first staging, so no undo meets a frame staged for N: a failure or move comes before any
+pre-swap settle, and after the point only a ``cc_num`` jump ends an armed commit.
 
 - An entry carries *copy* (appended by a settle) besides *moved*, both tagged with a 2-bit
   epoch; the epoch steps at each arming, each target change and each armed fall without a swap.
-  Marks of another epoch are *stale*: a stale moved mark is ignored, a stale copy is removed
-  (release without count) by any settle that meets it.
+  Marks of another epoch are *stale*: a stale copy is removed (release without count) and a
+  stale moved mark is cleared (ignored until then) by any settle that meets it, the undo pass's
+  included. The undo pass visits every VL, so none outlives it.
 - An undo steps the epoch and starts the undo pass (every VL, no hold, like the post-swap pass);
   until the pass has settled a VL, its pops are triggered (held for its settle), so a stale copy
   never leaves. A swap during the undo pass restarts it as the post-swap pass.
 - Every settle of the post-swap pass clears the marks it keeps, so after a pass no mark is left
-  and the next epoch starts clean.
+  and the next epoch starts clean. The pass visits every VL, also those a triggered settle took
+  first (a triggered settle keeps its marks: the pass's settle of that VL comes later). A swap or
+  an epoch step restarts the running pass from VL 0.
+- Ring room: rows are per VL, so appends meet only the VL's own frames. A channel that receives
+  appends is outside the frames' bound mask, so it holds only this epoch's copies of the VL's
+  unstarted frames (stale copies are removed first), at most TT_RING of them: an append never
+  meets a full ring. The ``ref_limit`` refusal below is the one that can drop a copy.
 - Commit rule: ``settle_busy`` (either pass running) holds arming, a target move and the release
   of the retired bank, so at most one epoch step (a failure) lands inside a pass and two bits
   never alias.
@@ -288,7 +297,9 @@ bench, 1,024 x 63 flight. Per settle: one VL word read, one ring read and at mos
 channel, one release-pipeline slot per frame. A settle takes about 13 cycles; the post-swap
 pass 128 + 13 NUM_VL cycles (bench 1.9 µs, flight 27 µs), the undo pass 13 NUM_VL; a triggered
 pop waits at most NUM_CH + 1 settles (about 100 ns, asserted in ``km_buf_settle_chk`` outside a
-swap or epoch step), far inside LEAD.
+swap or epoch step), far inside LEAD. Also asserted there: no swap and epoch step in one cycle;
+at most two epoch steps while ``settle_busy`` stays high (a pass's own, then one failure); a
+settle never writes back a mark of another epoch; a post-swap pass settle keeps no mark.
 
 Limits. A frame whose copy was dropped on one channel at push (``q_drop``) counts as started.
 A frame admitted within about 128 cycles of a settle of its VL goes at the next dispatch, as a

@@ -49,7 +49,8 @@ Bank and rates
 ``settle_busy`` (from km_buf_mgr) is high while the buffer settles TT frames across a commit: its
 pass after a swap, or its undo pass after a commit that failed or moved its target while armed.
 Its settle marks carry a commit epoch, so a new epoch (arming or a target move) waits for it, and
-the retired bank is not released before it ends.
+the retired bank is not released before it ends. The buffer raises it in the epoch step's own
+cycle (same core clock), so no second step slips in.
 
 ``km_host_commit`` keeps the active bank and drives ``host_all_bank``; ``swap`` pulses in the first
 cycle of the new active bank. BANK writes (only while CTRL.EN = 0 and unlocked) set it directly.
@@ -92,12 +93,18 @@ armed                   ``armed = 1``, ``target_cc``; a COMMIT_CYCLE write or a 
                         (not +1, or cc_valid rising) re-checks the lead against the current
                         COMMIT_CYCLE (a move waits for ``settle_busy`` low); failing it is a late
                         error
-swap                    on ``cc_pulse`` with ``cc_num == target_cc`` and ``sync_ok``: ``swap`` for
-                        one cycle (the next), active and the port rates flip, ``armed = 0``
-cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the swap:
-                        code 13 (the checks and the target used the old length)
-sync lost               no swap without ``sync_ok``: the target's ``cc_pulse`` without it is code
-                        14; a new cycle origin when sync returns is a jump (re-check)
+point of no return      at ``target start − LEAD − 128 ns`` (from arming if COMMIT_LEAD is below
+                        LEAD + 128 ns): FROZEN; COMMIT_CYCLE, IC_DUR and CC_LOG2 writes answer
+                        ERR. Go or no-go is taken here: a write taken before it is decided first
+                        (code 11 or 13), a move still waiting for ``settle_busy`` is code 11, no
+                        ``sync_ok`` is code 14. After it nothing fails but a ``cc_num`` jump
+swap                    on ``cc_pulse`` with ``cc_num == target_cc``, with ``sync_ok`` or FROZEN:
+                        ``swap`` for one cycle (the next), active and the port rates flip,
+                        ``armed = 0``
+cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the point of
+                        no return: code 13 (the checks and the target used the old length)
+sync lost               no swap without ``sync_ok`` unless FROZEN; a new cycle origin when sync
+                        returns is a jump (re-check, code 11 if the lead is lost)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
 done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
                         (now the shadow) unlocks; DONE and COMMIT_DONE
@@ -139,7 +146,11 @@ Built: everything above. Not built or not covered:
 * Old-bank windows that run past the switch are not checked against the new bank's first
   windows; a window longer than a whole cycle is checked against the next cycle only.
 * A cycle length of 0 leaves a commit waiting in the arm step (locked).
-* No abort: a commit is ended by a late error, e.g. by writing a near COMMIT_CYCLE while armed.
+* No abort: a commit is ended by a late error, e.g. by writing a near COMMIT_CYCLE while armed
+  and before FROZEN.
+* A ``cc_num`` jump after the point of no return still re-checks and may fail the commit: the
+  new bank's frames staged before it are the scheduler's, and the buffer's undo pass cleans
+  their copies (the time base moved, so those dispatches are off anyway).
 * Only the buffer reports pending old-bank work (``settle_busy``). Other old-bank use after the
   swap (the scheduler's frames staged before it, ingress windows of the old bank, the second
   receive adapter) is expected to end within TRANSITION; it is not reported or checked.
@@ -161,7 +172,9 @@ within TBUS_TIMEOUT + 1, no ack outside a request, rdata zero without ack; skid 
 sides and depth ≤ 2; STALL high in the Wishbone reset; no table-bus request before the clear
 is done; on the BANK register view, swap exactly on a change and only while
 disabled; irq level equal to OR(status & enable). ``km_host_commit_chk``: a commit swap only in the cycle after
-the armed target's ``cc_pulse``, a direct swap only unlocked and disabled, swap exactly when
+the armed target's ``cc_pulse``, a direct swap only unlocked and disabled; from FROZEN on no
+COMMIT_CYCLE re-check but a jump's, the target unchanged, no code 13, no failure but 11 or 12,
+and the target's ``cc_pulse`` swaps; arming and moves only with ``settle_busy`` low; swap exactly when
 active changes, armed and transition only while locked, no COMMIT while locked, shadow rates
 stable while locked, one CRC step per image word, the whole image (count from the counts read)
 before arming, image-read request held until taken and one in flight. ``km_host_ctl_chk``: no
