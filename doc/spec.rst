@@ -182,9 +182,11 @@ dispatch count and its ``2 × count`` entry words, then its acceptance count and
 words 0 to 4; then the port rate of each channel. COMMIT locks the shadow bank, walks and checks
 this image, arms if the target communication cycle starts at least COMMIT_LEAD ahead, swaps
 every table at that cycle's start, holds TRANSITION, then releases the retired bank once no
-old-bank operation is pending (``units/host.rst``). A change of IC_DUR or CC_LOG2 between
-COMMIT and the swap fails the commit (code 13); the target cycle reached without ``sync_ok``
-fails it (code 14). BANK selects the active bank directly only while the block is disabled.
+old-bank operation is pending (``units/host.rst``). The point of no return is LEAD + 128 ns
+before the target's start, ahead of the new bank's first staging: a change of IC_DUR or CC_LOG2
+since COMMIT fails the commit before it (code 13), and so does a lack of ``sync_ok`` at it (code
+14); from it on (COMMIT_STATUS.FROZEN) COMMIT_CYCLE, IC_DUR and CC_LOG2 writes answer ERR and
+the swap lands on the target. BANK selects the active bank directly only while the block is disabled.
 
 A TT host frame is bound at admission: class, channel mask and priority, refcount from the mask
 [T5]. A TT frame not started by a commit's boundary is sent under the new bank: at the VL's
