@@ -262,3 +262,84 @@ them then). Each held for the plan; the fix is in the design and the specificati
        line time of every PCF before them.
      - tb_pcf_rc_jitter, tb_pcf_tt_order (also the next IN counted before its slot is handed
        over), tb_sm_dispatch, unit_tt_sched, formal_sva_sch_held and ``make formal`` (sch_held)
+
+Settle review
+-------------
+
+A review of the commit settle, made after the settle was first built and judged on its plan
+text, gave eight cases. Each was then checked against the built RTL: some hold there already
+(shown by a worked case against the code), the others are fixed. T is the target's start, v a
+TT VL that moves from ch0 to ch1, F a frame of v not started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 4 40 35 16
+
+   * - id
+     - sev
+     - failing case
+     - fix, or why none
+     - covered by
+   * - B1
+     - C
+     - A failure or target move inside LEAD of T: the scheduler has already staged the new
+       bank's first dispatches and a pre-swap settle has marked or appended F; the undo cannot
+       give back what was staged, so old-bank entries miss cycle N, or a narrowed VL's copy
+       is gone from one channel.
+     - Point of no return at T − LEAD − 128 ns (host section): COMMIT_STATUS.FROZEN, then
+       COMMIT_CYCLE, IC_DUR and CC_LOG2 writes answer ERR and the swap lands on T whatever
+       sync does; go or no-go (code 11, 13, 14) is taken at the point. Only a ``cc_num`` jump
+       can still end the commit.
+     - tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len (writes at T − 1 µs;
+       their expectations predate the rule), assertions ``a_frozen_*`` in km_host_commit_chk
+   * - B2
+     - C
+     - Stale moved marks left in the RAM alias the 2-bit epoch four failures later: F is
+       skipped on ch0 and has no ch1 copy.
+     - Already in the RTL: any settle, the undo pass's included, writes a kept entry's stale
+       mark back cleared (SA_KEEP_CLR), and the undo pass visits every VL, so no mark outlives
+       its pass. Now asserted: no stale mark written back, at most two epoch steps per pass.
+     - tb_commit_load (moves and failures outside LEAD), ``a_no_stale_kept``,
+       ``a_steps_per_pass`` in km_buf_settle_chk
+   * - B3
+     - C
+     - Copy marks left after a swap turn stale at the next arming; its first settle releases
+       F's only copy.
+     - Already in the RTL: the post-swap pass visits every VL (no done bits) and its settles
+       clear every kept mark, and the next arming waits for COMMIT_DONE, which waits for the
+       pass. A triggered settle keeps its marks but the pass's settle of the VL follows. Now
+       asserted.
+     - tb_commit, tb_commit_b, tb_commit_swap_pop, ``a_pass_clears``
+   * - B4
+     - C
+     - A swap and an epoch step in one cycle: the post-swap pass runs at e + 1 and removes
+       the new copies.
+     - B1 removes the overlap: no failure after the point of no return, no swap before it.
+       Asserted.
+     - ``a_swap_no_step``, ``a_frozen_*``
+   * - B5
+     - M
+     - Arming or a move waits for ``settle_busy`` with no deadline, and completes inside
+       LEAD or after T.
+     - Already in the RTL for arming: the lead is checked when the wait ends, against the
+       tracker then (late error). A move still waiting at the point of no return now fails
+       there (code 11). The pass bound (128 + 13 NUM_VL cycles) is in the buffer section.
+     - tb_commit_load (moves while a pass runs), ``a_epoch_between_passes``
+   * - B6
+     - C if reachable
+     - An append refused on a full ring during a transition loses F.
+     - Not reachable: rings are per VL, and a channel receiving appends holds only this
+       epoch's copies of the VL's own unstarted frames, at most TT_RING (buffer section). The
+       ``ref_limit`` refusal stays a counted drop, the specification's limit.
+     - tb_commit_ref_limit (``ref_limit`` refusal counted)
+   * - B7
+     - m
+     - A failure inside a running undo pass: continue or restart unstated.
+     - Already in the RTL: every swap and epoch step restarts the pass from VL 0.
+     - tb_commit_load
+   * - B8
+     - m
+     - ``settle_busy`` lags the epoch step, letting more steps into one pass.
+     - Already in the RTL: ``settle_busy`` includes the step's own cycle, and km_host_commit and
+       the buffer share the core clock. Asserted.
+     - ``a_steps_per_pass``, ``a_epoch_between_passes``

@@ -16,6 +16,14 @@ failures, not counted.
   port 1 ``tt_empty`` reads 80 where the model counts 79. Not diagnosed: the first falls while
   the buffer's settle is idle; the second may be an old-bank pop meeting a frame marked moved
   at its first new-bank staging. Run once, after the last settle change.
+* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: each writes COMMIT_CYCLE (or
+  IC_DUR and back) 1 µs before the target's start, inside LEAD + 128 ns, and expects the old
+  rule (a move to target + 2, a code 11 failure, a code 13 failure). Under the point of no
+  return the write answers ERR and the swap lands on the first target, so the test reports the
+  ERR answer, the new bank's TT frames two cycles early (or at the cycle the test takes as
+  failed), the next commit's CRC mismatch (its image was written for the other shadow bank) and
+  the port counters that follow. No assertion fires. The cases need writes before
+  ``target − LEAD − 128 ns`` for the moves and failures, plus the refusal itself as a case.
 
 Not built or not run
 --------------------
@@ -45,7 +53,11 @@ Not covered by a project test
 * Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
   ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
   holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14, re-check when sync returns): no top-level test.
+* A commit armed while sync is lost (code 14 now at the point of no return, re-check when sync
+  returns), a sync loss after it (swap without ``sync_ok``), a move still waiting for the
+  buffer's pass at the point (code 11): no top-level test.
+* The point of no return's margin (128 ns over LEAD) is set from the tracker's and the
+  scheduler's few cycles of register lag, not measured by a test that stages at the edge.
 * The release of the retired bank after the settle pass: covered only through DONE being read
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
@@ -66,6 +78,12 @@ Not covered by a project test
 
 Weaknesses
 ----------
+
+* A ``cc_num`` jump after the commit's point of no return still re-checks the lead and may fail
+  the commit after the new bank's first dispatches were staged; the undo pass removes their
+  copies, and frames near the jump are off their times anyway.
+* A copy added at a commit over ``ref_limit[ch][tt]`` is refused and counted (``q_drop``): that
+  channel loses the frame. The limit is the specification's; no room is reserved at arming.
 
 * Commit across a 100 Mbit/s frame: a frame started at 100 Mbit/s before a commit is armed runs
   up to 123 µs past the boundary, so a commit that leaves 100 Mbit/s for a target closer than

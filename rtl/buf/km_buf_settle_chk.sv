@@ -1,21 +1,35 @@
 // Bound checker for km_buf_settle: a pop held for a settle waits at most NUM_CH + 1 settles
-// (the one in flight, then one per channel round robin), and settle writes keep the epoch.
+// (the one in flight, then one per channel round robin), settle writes keep the epoch, no mark
+// of another epoch is written back, the post-swap pass leaves none, and no swap steps the epoch.
 module km_buf_settle_chk
   import km_pkg::*;
   import km_buf_pkg::*;
-(
-    input logic                     clk,
+#(
+    parameter int NE = NUM_CH * TT_RING  // ring entries of one VL over all channels
+) (
+    input logic                                  clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
-    input logic                     rst_n,
+    input logic                                  rst_n,
     /* verilator lint_on SYNCASYNCNET */
-    input logic        [NUM_CH-1:0] pop_need,
-    input logic                     st_busy,
-    input logic                     void_now,
-    input logic                     settle_start,
-    input logic        [NUM_CH-1:0] stl_vld_o,
-    input km_stl_req_t [NUM_CH-1:0] stl_o,
-    input km_epoch_t                st_ep_q
+    input logic        [NUM_CH-1:0]              pop_need,
+    input logic                                  st_busy,
+    input logic                                  void_now,
+    input logic                                  settle_start,
+    input logic        [NUM_CH-1:0]              stl_vld_o,
+    input km_stl_req_t [NUM_CH-1:0]              stl_o,
+    input km_epoch_t                             st_ep_q,
+    input logic                                  swap,
+    input logic                                  epoch_step,
+    input logic                                  settle_busy_o,
+    input logic                                  writing,
+    input logic                                  st_clear_q,
+    input logic        [    NE-1:0]              ent_in_q,
+    input logic        [    NE-1:0]              stale_mk_q,
+    input logic        [    NE-1:0]              marked_q,
+    input km_stl_act_e [NUM_CH-1:0][TT_RING-1:0] act_q
 );
+  localparam int STEP_W = 2;
+  localparam int STEP_MAX = 2;  // a pass's own step, then at most one failure
   localparam int CNT_W = 4;
   localparam int BOUND = NUM_CH + 1;
 
@@ -32,6 +46,35 @@ module km_buf_settle_chk
         else if (settle_start && (waited_q[c] != '1)) waited_q[c] <= waited_q[c] + 1'b1;
       end
     end
+  end
+
+  // epoch steps while a pass runs: two bits of epoch stay unique while at most two fall in one
+  logic [STEP_W-1:0] steps_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) steps_q <= '0;
+    else if (!settle_busy_o && !epoch_step) steps_q <= '0;
+    else if (epoch_step && (steps_q != '1)) steps_q <= steps_q + 1'b1;
+  end
+
+  a_steps_per_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(steps_q) <= STEP_MAX);
+
+  a_swap_no_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !(swap && epoch_step));
+
+  for (genvar e = 0; e < NE; e++) begin : g_ent
+    // a kept entry's mark of another epoch is cleared by whatever settle meets it
+    a_no_stale_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      writing && ent_in_q[e] && stale_mk_q[e] |-> act_q[e/TT_RING][e%TT_RING] != SA_KEEP);
+
+    // the post-swap pass's settle of a VL is its last of the commit: no mark kept
+    a_pass_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      writing && st_clear_q && ent_in_q[e] |->
+      act_q[e/TT_RING][e%TT_RING] != SA_KEEP_MV &&
+      !(marked_q[e] && act_q[e/TT_RING][e%TT_RING] == SA_KEEP));
   end
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
@@ -54,5 +97,14 @@ bind km_buf_settle km_buf_settle_chk u_chk (
     .settle_start(st_state_q == ST_IDLE && (pop_start != '0 || pass_start) && !pass_restart_q),
     .stl_vld_o(stl_vld_o),
     .stl_o(stl_o),
-    .st_ep_q(st_ep_q)
+    .st_ep_q(st_ep_q),
+    .swap(host_all_bank_i.swap),
+    .epoch_step(epoch_step),
+    .settle_busy_o(settle_busy_o),
+    .writing(st_state_q == ST_WRITE),
+    .st_clear_q(st_clear_q),
+    .ent_in_q(ent_in_q),
+    .stale_mk_q(stale_mk_q),
+    .marked_q(marked_q),
+    .act_q(act_q)
 );

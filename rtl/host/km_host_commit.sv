@@ -42,6 +42,10 @@ module km_host_commit
   localparam int VL_WORD_LOG2 = $clog2(VL_WORDS);
   localparam logic [7:0] CRC_BE_WORD = 8'h0F;  // four bytes, least significant first
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  // point of no return: LEAD + FREEZE_MARGIN ns before the target's start, ahead of the
+  // scheduler's first new-bank staging (deadline and tracker a few cycles stale)
+  localparam int FREEZE_MARGIN = 128;
+  localparam int CLOSE_W = 2;  // cycles from closing to frozen: writes in flight show first
 
   typedef enum logic [3:0] {
     ST_IDLE     = 4'd0,
@@ -144,6 +148,20 @@ module km_host_commit
   tcmp_t                           reach_next_q;
   logic                            reach_ready;
   logic                            target_ok_q;
+  // point of no return
+  tcmp_t                           freeze_line_q;  // now + LEAD + FREEZE_MARGIN
+  logic                            lead_short_q;  // COMMIT_LEAD below that: frozen from arming
+  logic                            tstart_vld_q;
+  tcmp_t                           tstart_q;  // start of the armed target
+  logic                            freeze_time;  // now + LEAD + FREEZE_MARGIN reaches it
+  logic                            target_passed;  // the tracker is past it: too late anyway
+  logic                            freeze_due;
+  logic                            closing_q;  // COMMIT_CYCLE, IC_DUR and CC_LOG2 refused
+  logic            [  CLOSE_W-1:0] close_cnt_q;
+  logic                            freeze_ok;  // nothing taken before closing is still open
+  logic                            freeze_q;  // no move, no failure: the swap lands on target
+  logic                            nogo_sync;
+  logic                            nogo_recheck;
   // arm, swap, transition
   logic            [         31:0] target_q;
   logic                            target_en;
@@ -443,7 +461,8 @@ module km_host_commit
   end
 
   assign cc_len_err = cc_len_diff_q && (reading || state_q == ST_DRAIN);
-  assign fail_cclen = cc_len_diff_q && !swap_hit && (state_q == ST_ARM || state_q == ST_ARMED);
+  assign fail_cclen = cc_len_diff_q && !swap_hit && !freeze_q &&
+      (state_q == ST_ARM || state_q == ST_ARMED);
   // Without sync the cycle number may not be the network's: the target reached without it fails;
   // a new cycle origin when sync returns is a jump and re-checks the lead.
 
@@ -535,6 +554,59 @@ module km_host_commit
     else target_ok_q <= km_cyc_ge(regs_i.commit_cycle, reach_cc_q);
   end
 
+  // ---------------------------------------------------------------- point of no return
+  // The new bank's first dispatches are staged from target - LEAD and cannot be taken back, so
+  // the go or no-go is decided before that: from then on COMMIT_CYCLE, IC_DUR and CC_LOG2 writes
+  // are refused and the swap lands on the target whatever sync does. The target's start is
+  // taken from the reach tracker when it passes the target.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freeze_line_q <= '0;
+      lead_short_q  <= 1'b0;
+    end else begin
+      freeze_line_q <= time_i.ns[TCMP_W-1:0] + tcmp_t'(regs_i.lead) + tcmp_t'(FREEZE_MARGIN);
+      lead_short_q  <= regs_i.commit_lead < 32'(regs_i.lead) + 32'(FREEZE_MARGIN);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tstart_vld_q <= 1'b0;
+      tstart_q     <= '0;
+    end else if (state_q != ST_ARMED || target_en || reach_init) begin
+      tstart_vld_q <= 1'b0;
+    end else if (reach_valid_q && !tstart_vld_q && reach_cc_q == target_q) begin
+      tstart_vld_q <= 1'b1;
+      tstart_q     <= reach_start_q;
+    end
+  end
+
+  assign freeze_time = tstart_vld_q && km_time_ge(km_ns_t'(freeze_line_q), km_ns_t'(tstart_q));
+  assign target_passed = reach_valid_q && !km_cyc_ge(target_q, reach_cc_q);
+  assign freeze_due = state_q == ST_ARMED && !freeze_q &&
+      (lead_short_q || freeze_time || target_passed);
+  // closing refuses the writes; a write taken just before shows in recheck_q or cc_len_diff_q
+  // within CLOSE_W cycles, and is decided first
+  assign freeze_ok = closing_q && close_cnt_q == '1 && state_q == ST_ARMED && !recheck_q &&
+      !regs_i.commit_cycle_we && !cc_len_diff_q && !swap_hit;
+  // no-go at the point: no sync, or a move still waiting for the buffer's pass
+  assign nogo_sync = freeze_ok && !time_i.sync_ok;
+  assign nogo_recheck = closing_q && close_cnt_q == '1 && recheck_q && settle_busy_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      closing_q   <= 1'b0;
+      close_cnt_q <= '0;
+      freeze_q    <= 1'b0;
+    end else begin
+      closing_q <= freeze_due;
+      if (!closing_q || freeze_q) close_cnt_q <= '0;
+      else if (close_cnt_q != '1) close_cnt_q <= close_cnt_q + 1'b1;
+      if (state_q != ST_ARMED) freeze_q <= 1'b0;
+      else if (freeze_ok && !fail_late) freeze_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------- arm, swap, transition
   // A COMMIT_CYCLE write or a cycle jump while armed re-checks the lead [S4].
   assign recheck_due = state_q == ST_ARMED && (regs_i.commit_cycle_we || cc_jump);
@@ -549,9 +621,12 @@ module km_host_commit
     fail_late = 1'b0;
     late_code = KM_CMT_LATE;
     // target_ok_q lags a COMMIT_CYCLE write by one cycle: decide after it
-    if (sync_miss && !fail_cclen) begin
+    if ((sync_miss || nogo_sync) && !fail_cclen) begin
       fail_late = 1'b1;
       late_code = KM_CMT_SYNC_LOST;
+    end else if (nogo_recheck && !fail_cclen) begin
+      fail_late = 1'b1;
+      late_code = KM_CMT_RECHECK;
     end else if (fail_cclen) begin
       fail_late = 1'b0;
     end else if ((state_q == ST_ARM || (state_q == ST_ARMED && recheck_q)) && !swap_hit &&
@@ -575,8 +650,8 @@ module km_host_commit
 
   assign target_pulse = state_q == ST_ARMED && !recheck_q && !cc_jump && time_i.cc_pulse &&
       time_i.cc_num == target_q;
-  assign swap_hit = target_pulse && time_i.sync_ok;
-  assign sync_miss = target_pulse && !time_i.sync_ok;
+  assign swap_hit = target_pulse && (time_i.sync_ok || freeze_q);
+  assign sync_miss = target_pulse && !time_i.sync_ok && !freeze_q;
   assign direct_swap = bank_we_i && bank_wdata_i != active_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -699,6 +774,7 @@ module km_host_commit
     status_o.locked        = shadow_locked_o;
     status_o.in_transition = state_q == ST_TRANS;
     status_o.checking      = reading || state_q == ST_DRAIN || state_q == ST_ARM;
+    status_o.frozen        = closing_q || freeze_q;
     status_o.done          = done_q;
     status_o.failed        = err_q;
     status_o.code          = err_code_q;

@@ -1,33 +1,45 @@
 // Assertions for km_host_commit: swaps only at the armed target's cycle start, the shadow held
-// while locked, one CRC step per image word and a whole image before arming, read handshake.
+// while locked, one CRC step per image word and a whole image before arming, read handshake,
+// and past the point of no return neither a move nor a failure but a jump.
 module km_host_commit_chk
   import km_pkg::*;
   import km_host_pkg::*;
 (
-    input logic                      clk,
+    input logic clk,
     /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
-    input logic                      rst_n,
+    input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */  // a few fields of each struct are checked
-    input km_regs_t                  regs_i,
-    input km_time_t                  time_i,
-    input km_bank_t                  bank_o,
-    input km_tb_rd_t                 tb_o,
-    input logic         [      31:0] word_s0,          // count words are small
+    input km_regs_t regs_i,
+    input km_time_t time_i,
+    input km_bank_t bank_o,
+    input km_tb_rd_t tb_o,
+    input logic [31:0] word_s0,  // count words are small
     /* verilator lint_on UNUSEDSIGNAL */
-    input km_rate_e     [NUM_CH-1:0] rate_shadow_i,
-    input logic                      direct_swap,
-    input logic                      shadow_locked_o,
-    input logic                      tb_vld_o,
-    input logic                      tb_rdy_i,
-    input logic                      tb_done_i,
-    input logic                      outstanding_q,
-    input logic                      start,
-    input logic                      word_done,
-    input logic                      word_vld_s0,
-    input km_img_kind_e              kind_s0,
-    input logic         [      31:0] crc_q,
-    input logic                      arm_now           // image passed: leaving the drain for arming
+    input km_rate_e [NUM_CH-1:0] rate_shadow_i,
+    input logic direct_swap,
+    input logic shadow_locked_o,
+    input logic tb_vld_o,
+    input logic tb_rdy_i,
+    input logic tb_done_i,
+    input logic outstanding_q,
+    input logic start,
+    input logic word_done,
+    input logic word_vld_s0,
+    input km_img_kind_e kind_s0,
+    input logic [31:0] crc_q,
+    input logic arm_now,  // image passed: leaving the drain for arming
+    input logic freeze_q,
+    input logic target_en,
+    input logic [31:0] target_q,
+    input logic target_pulse,
+    input logic swap_hit,
+    input logic recheck_due,
+    input logic cc_jump,
+    input logic fail_cclen,
+    input logic fail_late,
+    input km_commit_code_e late_code,
+    input logic settle_busy_i
 );
 
   localparam int WORDS_W = 24;
@@ -118,6 +130,29 @@ module km_host_commit_chk
   a_tb_answer_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) tb_done_i |-> outstanding_q);
 
+  // point of no return: the target stays, no failure but the re-check of a cycle jump, and the
+  // target's cycle start swaps whatever sync does
+  a_frozen_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_q && recheck_due |-> cc_jump);
+
+  a_frozen_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freeze_q && target_en |-> regs_i.commit_cycle == target_q);
+
+  a_frozen_no_cclen :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_q |-> !fail_cclen);
+
+  a_frozen_fail_jump :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freeze_q && fail_late |-> late_code inside {KM_CMT_RECHECK, KM_CMT_NO_CYCLE});
+
+  a_frozen_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_q && target_pulse |-> swap_hit);
+
+  // a new settle epoch (arming or a move) only between the buffer's passes
+  a_epoch_between_passes :
+  assert property (@(posedge clk) disable iff (!rst_n) target_en |-> !settle_busy_i);
+
 endmodule
 
 bind km_host_commit km_host_commit_chk u_km_host_commit_chk (
@@ -140,5 +175,16 @@ bind km_host_commit km_host_commit_chk u_km_host_commit_chk (
     .word_s0        (word_s0),
     .kind_s0        (kind_s0),
     .crc_q          (crc_q),
-    .arm_now        (state_q == ST_DRAIN && state_nxt == ST_ARM)
+    .arm_now        (state_q == ST_DRAIN && state_nxt == ST_ARM),
+    .freeze_q       (freeze_q),
+    .target_en      (target_en),
+    .target_q       (target_q),
+    .target_pulse   (target_pulse),
+    .swap_hit       (swap_hit),
+    .recheck_due    (recheck_due),
+    .cc_jump        (cc_jump),
+    .fail_cclen     (fail_cclen),
+    .fail_late      (fail_late),
+    .late_code      (late_code),
+    .settle_busy_i  (settle_busy_i)
 );

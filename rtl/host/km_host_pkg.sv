@@ -115,6 +115,7 @@ package km_host_pkg;
   localparam int CST_CHECKING = 3;
   localparam int CST_DONE = 4;
   localparam int CST_FAILED = 5;
+  localparam int CST_FROZEN = 6;  // past the point of no return: the swap lands on the target
   localparam int CST_ACTIVE = 8;
   localparam int CST_CODE_LO = 12;  // [15:12] km_commit_code_e
   localparam int CST_CH_LO = 16;  // [17:16] channel of a table error
@@ -145,6 +146,7 @@ package km_host_pkg;
     logic            locked;
     logic            in_transition;
     logic            checking;
+    logic            frozen;
     logic            done;
     logic            failed;
     km_commit_code_e code;

@@ -263,6 +263,7 @@ module km_host_regs
         rdata[CST_CHECKING]                         = commit_status_i.checking;
         rdata[CST_DONE]                             = commit_status_i.done;
         rdata[CST_FAILED]                           = commit_status_i.failed;
+        rdata[CST_FROZEN]                           = commit_status_i.frozen;
         rdata[CST_ACTIVE]                           = active_i;
         rdata[CST_CODE_LO+:$bits(km_commit_code_e)] = commit_status_i.code;
         rdata[CST_CH_LO+:CH_W]                      = commit_status_i.err_ch;
@@ -342,6 +343,9 @@ module km_host_regs
     if (acc_off_i == R_BANK && (regs_q.en || shadow_locked_i)) write_bad = 1'b1;
     // one commit at a time; commit_we_q covers the cycle before the lock shows
     if (acc_off_i == R_COMMIT && merged[0] && (shadow_locked_i || commit_we_q)) write_bad = 1'b1;
+    // past the commit's point of no return its target and cycle length stay
+    if (commit_status_i.frozen && (acc_off_i inside {R_COMMIT_CYCLE, R_IC_DUR, R_CC_LOG2}))
+      write_bad = 1'b1;
     if (acc_off_i == R_RATE) begin
       if (shadow_locked_i) write_bad = 1'b1;
       for (int c = 0; c < NUM_CH; c++) begin
