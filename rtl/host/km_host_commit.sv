@@ -154,7 +154,6 @@ module km_host_commit
   logic                            tstart_vld_q;
   tcmp_t                           tstart_q;  // start of the armed target
   logic                            freeze_time;  // now + LEAD + FREEZE_MARGIN reaches it
-  logic                            target_passed;  // the tracker is past it: too late anyway
   logic                            freeze_due;
   logic                            closing_q;  // COMMIT_CYCLE, IC_DUR and CC_LOG2 refused
   logic            [  CLOSE_W-1:0] close_cnt_q;
@@ -558,7 +557,7 @@ module km_host_commit
   // The new bank's first dispatches are staged from target - LEAD and cannot be taken back, so
   // the go or no-go is decided before that: from then on COMMIT_CYCLE, IC_DUR and CC_LOG2 writes
   // are refused and the swap lands on the target whatever sync does. The target's start is
-  // taken from the reach tracker when it passes the target.
+  // taken from the reach tracker as it steps through the target (COMMIT_LEAD ahead).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       freeze_line_q <= '0;
@@ -582,9 +581,7 @@ module km_host_commit
   end
 
   assign freeze_time = tstart_vld_q && km_time_ge(km_ns_t'(freeze_line_q), km_ns_t'(tstart_q));
-  assign target_passed = reach_valid_q && !km_cyc_ge(target_q, reach_cc_q);
-  assign freeze_due = state_q == ST_ARMED && !freeze_q &&
-      (lead_short_q || freeze_time || target_passed);
+  assign freeze_due = state_q == ST_ARMED && !freeze_q && (lead_short_q || freeze_time);
   // closing refuses the writes; a write taken just before shows in recheck_q or cc_len_diff_q
   // within CLOSE_W cycles, and is decided first
   assign freeze_ok = closing_q && close_cnt_q == '1 && state_q == ST_ARMED && !recheck_q &&
