@@ -82,6 +82,9 @@ Weaknesses
 * A ``cc_num`` jump after the commit's point of no return still re-checks the lead and may fail
   the commit after the new bank's first dispatches were staged; the undo pass removes their
   copies, and frames near the jump are off their times anyway.
+* COMMIT_LEAD below LEAD + 128 ns freezes the commit at arming, but the arming itself can then
+  fall inside the new bank's staging window; COMMIT_LEAD is not checked against LEAD (reset
+  values 200 µs and 2 µs).
 * A copy added at a commit over ``ref_limit[ch][tt]`` is refused and counted (``q_drop``): that
   channel loses the frame. The limit is the specification's; no room is reserved at arming.
 
