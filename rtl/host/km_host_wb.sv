@@ -66,7 +66,8 @@ module km_host_wb
     else out_of_reset_q <= 1'b1;
   end
 
-  assign wb_stall_o      = !req_wready || !out_of_reset_q;
+  // the reset term keeps STALL high from the reset's first cycle, whatever the flop held before
+  assign wb_stall_o      = !req_wready || !out_of_reset_q || !rst_wb_n;
   assign accept          = wb_cyc_i && wb_stb_i && req_wready && out_of_reset_q;
   assign req_wdata.we    = wb_we_i;
   assign req_wdata.adr   = wb_adr_i;
