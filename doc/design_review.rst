@@ -290,8 +290,9 @@ TT VL that moves from ch0 to ch1, F a frame of v not started.
        COMMIT_CYCLE, IC_DUR and CC_LOG2 writes answer ERR and the swap lands on T whatever
        sync does; go or no-go (code 11, 13, 14) is taken at the point. Only a ``cc_num`` jump
        can still end the commit.
-     - tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len (writes at T − 1 µs;
-       their expectations predate the rule), assertions ``a_frozen_*`` in km_host_commit_chk
+     - tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: the write at T − 1 µs
+       answers ERR and the swap lands on T; they fail, as their expectations predate the rule
+       (``known_issues.rst``). Assertions ``a_frozen_*`` in km_host_commit_chk
    * - B2
      - C
      - Stale moved marks left in the RAM alias the 2-bit epoch four failures later: F is
