@@ -160,7 +160,9 @@ assertions) passed: two good commits with the swap on the named cycle, rates swi
 TRANSITION timed; CRC, dispatch order and range, empty window and nine-window failures (within a
 cycle and across its end); late arming; a COMMIT_CYCLE write while armed, both failing and
 moving the target; a cycle jump past the target; host counter reads during the walk; locked
-writes refused; direct BANK writes. Not run: lost sync (cc_valid low) while armed, table-bus
+writes refused; direct BANK writes. The point of no return was run in tb_commit_move_lead,
+tb_commit_recheck_lead and tb_commit_cc_len (writes 1 µs before the target answer ERR, the swap
+lands on the target, no assertion fires); those tests still expect the rule before it. Not run: lost sync (cc_valid low) while armed, table-bus
 timeouts during the walk, count words above the table size.
 
 Assertions
