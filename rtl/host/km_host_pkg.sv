@@ -118,6 +118,7 @@ package km_host_pkg;
   localparam int CST_CHECKING = 3;
   localparam int CST_DONE = 4;
   localparam int CST_FAILED = 5;
+  localparam int CST_FROZEN = 6;  // past the point of no return: the swap lands on the target
   localparam int CST_ACTIVE = 8;
   localparam int CST_CODE_LO = 12;  // [16:12] km_commit_code_e
   localparam int CST_CH_LO = 20;  // [21:20] channel of a table error
@@ -150,6 +151,7 @@ package km_host_pkg;
     logic            locked;
     logic            in_transition;
     logic            checking;
+    logic            frozen;
     logic            done;
     logic            failed;
     km_commit_code_e code;
