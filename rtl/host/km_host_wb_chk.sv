@@ -39,13 +39,9 @@ module km_host_wb_chk
     else open_q <= open_q + CNT_W'(accept) - CNT_W'(answer);
   end
 
-  // no request is taken while the Wishbone side is in reset; from its second cycle, since a
-  // reset that starts low in simulation reaches a flop from random initial state only at an edge
-  logic rst_seen_q = 1'b0;
-  always_ff @(posedge clk_wb) rst_seen_q <= !rst_wb_n;
-
+  // no request is taken while the Wishbone side is in reset
   a_stall_in_reset :
-  assert property (@(posedge clk_wb) !rst_wb_n && rst_seen_q |-> wb_stall_o);
+  assert property (@(posedge clk_wb) !rst_wb_n |-> wb_stall_o);
 
   a_ack_xor_err :
   assert property (@(posedge clk_wb) disable iff (!rst_wb_n) !(wb_ack_o && wb_err_o));
