@@ -16,12 +16,13 @@ failures, not counted.
   and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
   Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
   gone.
-* tb_pcf_rc_jitter (seed 52): port 0 ``tx_octets`` reads 64 above the model at the end. In the
-  SM role the block keeps sending PCFs during the counter readback; it counts a frame when the
-  MAC reports it done, while the testbench counts it when it has left the GMII pins, and a PCF
-  (SOF 882,013 ns) was still on the pins when ``tx_octets`` was read (882,581 ns). A readback
-  race of the testbench, not a wrong count: the readback has no allowance for a frame on the
-  pins at the read.
+* tb_pcf_rc_jitter (seed 52): 15 of 78 INs of the block are refused at the peer SM, their tc
+  17.3 to 24.4 us against MAX_TX_DELAY 16 us. An IN that waited in the block for a maximum RC
+  frame (up to 11.95 us, in its tc within 5 ns as specified) waits again at the switch egress
+  behind the same frame, which the store-and-forward switch starts sending before the IN has
+  arrived (egress waits up to 11.6 us). The case's MAX_TX_DELAY covers one such wait, not two,
+  and its 20 us integration cycle leaves no room for both: a fault of the case, which needs a
+  longer cycle or shorter RC frames. The counter readback passes (read on a quiet line).
 * unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
   before integration on the best IN (queue and slot by priority alone, any IN integrates at
   once, also after an async clique). With those three rules put back in a scratch copy of the

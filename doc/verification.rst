@@ -44,6 +44,12 @@ Environment
 * Phases: reset, program, enable, first traffic at a communication-cycle boundary, run, drain
   (until every expectation is met or overdue), counter readback. A watchdog on core cycles fails
   the test with ``TEST FAILED: watchdog``.
+* Readback in the SM and SC roles, where PCFs never stop: the block counts a transmit frame at
+  MAC done, before its end at the pins, and a receive frame at MAC end, after its SFD, while the
+  model counts both at the pins. The counters are read only on a quiet line: every pin idle for
+  2 us and, as SM, the block's next IN at least 10 us away (up to 8 integration cycles, else an
+  error). A frame that starts on any pin from the first read to 4 us after the last port
+  counter answer fails the test, so the comparison stays exact.
 * pcap: one file per channel and direction (classic format, ns stamps, FCS kept) and a manifest
   of what the testbench wrote; ``km_pcap_check.py`` decodes them with tshark.
 
@@ -377,6 +383,9 @@ buffer's rebinding:
 * tb_pcf_rc_jitter passes: worst RC jitter 114.9 us of 163.0 us; 18 INs behind an RC frame
   (waits up to 11.9 us), each with the wait in tc (within 5 ns); at most 82 ns after the line
   end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
+  With the network model's switch egress queues it fails: 15 INs reach the peer with tc past
+  MAX_TX_DELAY, having waited for the same RC frame in the block and at the switch egress
+  (``known_issues.rst``); RC jitter, IN waits and their tc as above.
 * tb_sm_dispatch fails on one point: the IN of the integration cycle is requested at the
   origin's own pulse and leaves about 10 us after its slot, which had passed when integration
   set the origin (its tc then exceeds MAX_TX_DELAY: every receiver must refuse it). Otherwise

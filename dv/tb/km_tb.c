@@ -22,6 +22,11 @@ extern void km_tb_reset_req(int cycles);
 #define TB_ERR_PRINT_PER_KIND 100
 #define TB_ERR_KINDS 64
 #define TB_START_MARGIN 4000.0  /* ns between enable and the first traffic cycle, at least */
+/* quiet line for the counter readback in the sync roles */
+#define TB_QUIET_SETTLE 2000.0  /* ns of idle pins before it: receive MAC end, stats delta */
+#define TB_QUIET_GUARD 4000.0   /* ns after the last port answer: MAC done leads the pins */
+#define TB_QUIET_WINDOW 10000.0 /* ns clear of the block's next IN: readback plus guard */
+#define TB_QUIET_MAX_IC 8       /* integration cycles to find a quiet line */
 
 /* errors are grouped by their format string: a few of each are printed, all are counted */
 static const char *err_kind[TB_ERR_KINDS];
@@ -231,6 +236,42 @@ static void start_reset(void) {
   printf("tb: reset in the middle of traffic at %.0f ns\n", tb.now_sim);
 }
 
+/* ---------------------------------------------------------------- quiet line */
+/* In the sync roles PCFs never stop. The block counts a transmit frame at MAC done, ahead of
+ * its end at the pins, and a receive frame at MAC end, after its SFD; the model counts both at
+ * the pins. So the counters are read where no frame is on or near any pin, and a frame that
+ * starts on the pins while they are read fails the test. */
+static int quiet_role(void) { return tb.cfg.role != KMM_ROLE_FREE; }
+
+/* the block's next IN dispatch as SM, DUT ns; one just due may not have reached the pins */
+static double next_own_in(double now) {
+  if (tb.cfg.role != KMM_ROLE_SM) return now + 2.0 * TB_QUIET_WINDOW;
+  if (!tb.quiet.ic_valid) return now;  // no cycle known: never quiet
+  double d = (double)tb.quiet.ic_start + tb.cfg.sm_dispatch;
+  while (d + TB_QUIET_SETTLE < now) d += tb.cfg.ic_dur;
+  return d;
+}
+
+static int line_quiet(double now) {
+  for (int ch = 0; ch < tb.cfg.num_ch; ch++) {
+    if (tb.phyq[ch].n || tb.phy_busy[ch]) return 0;
+    for (int r = 0; r < KMM_NUM_RATE; r++)
+      if (tb.quiet.tx_on[ch][r]) return 0;
+  }
+  return now - tb.quiet.idle_since >= TB_QUIET_SETTLE && next_own_in(now) - now >= TB_QUIET_WINDOW;
+}
+
+static void quiet_frame_start(int ch, const char *pins) {
+  tb_quiet_t *q = &tb.quiet;
+  if (!q->watch || (q->port_end > 0.0 && tb.now_dut > q->port_end + TB_QUIET_GUARD)) return;
+  tb_error("a frame started on the ch%d %s pins %.0f ns into the counter readback: its port "
+           "counters cannot be judged", ch, pins, tb.now_dut - q->start);
+}
+
+void tb_quiet_port_answer(void) {
+  if (tb.quiet.port_out > 0 && --tb.quiet.port_out == 0) tb.quiet.port_end = tb.now_dut;
+}
+
 /* ---------------------------------------------------------------- phases */
 static void phyq_push(int ch, double due, const kmm_frame_t *f, int lane4, int err_at, int rate,
                       double t_model) {
@@ -324,6 +365,8 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb.core_cycle = (uint64_t)core_cycle;
   tb.now_sim = sim_ns;
   tb.now_dut = dut_ns;
+  tb.quiet.ic_valid = ic_valid;
+  tb.quiet.ic_start = ic_start;
   if (tb.cfg.role != KMM_ROLE_FREE) sync_measure(sim_ns, dut_ns, ic_valid, (unsigned)ic_num, ic_start);
   tb_pcfchk_tick(ic_valid, (uint32_t)ic_num, (double)ic_start);
   tb_syncchk_tick(ic_valid);
@@ -428,8 +471,22 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
       int busy = tb.net.nev > 0;
       for (int ch = 0; ch < tb.cfg.num_ch; ch++) busy |= tb.phyq[ch].n > 0 || tb.phy_busy[ch];
       double waited = (double)(core_cycle - tb.phase_cycle) * 2.0;
-      if ((!busy && tb_sb_pending(dut_ns) == 0 && waited > 20000.0) ||
-          waited > (double)tb.drain_ns) {
+      if (tb.quiet.wait_from == 0.0 &&
+          ((!busy && tb_sb_pending(dut_ns) == 0 && waited > 20000.0) ||
+           waited > (double)tb.drain_ns))
+        tb.quiet.wait_from = dut_ns;
+      if (tb.quiet.wait_from > 0.0) {
+        if (quiet_role() && !line_quiet(dut_ns)) {
+          if (dut_ns - tb.quiet.wait_from < (double)TB_QUIET_MAX_IC * tb.cfg.ic_dur) break;
+          tb_error("no quiet line for the counter readback in %d integration cycles",
+                   TB_QUIET_MAX_IC);
+        }
+        if (quiet_role()) {
+          tb.quiet.watch = 1;
+          tb.quiet.start = dut_ns;
+          printf("tb: counter readback at %.0f ns (local), %.0f ns after the drain, on a quiet "
+                 "line\n", dut_ns, dut_ns - tb.quiet.wait_from);
+        }
         tb.phase = TB_P_READBACK;
         tb_sb_be_absent();
         tb_txchk_be_dropped();
@@ -441,7 +498,14 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
       break;
     }
     case TB_P_READBACK:
-      if (tb.wb_out == 0) tb.phase = TB_P_DONE;
+      if (tb.wb_out) break;
+      if (tb.quiet.watch) {  // a frame counted before the last answer is on the pins by now
+        double last = tb.quiet.port_end > 0.0 ? tb.quiet.port_end : tb.quiet.start;
+        if (dut_ns < last + TB_QUIET_GUARD) break;
+        printf("tb: port counters answered %.0f ns after the readback began\n",
+               last - tb.quiet.start);
+      }
+      tb.phase = TB_P_DONE;
       break;
     default:
       return 1;
@@ -492,6 +556,10 @@ void km_tb_host_rx_frame(int cls, int ch, int vl, long long ts, int len) {
 /* ---------------------------------------------------------------- PHY models */
 void km_tb_phy_tx_byte(int ch, int rate, int i, int b) {
   tb_phy_tx_byte(ch, rate, i);
+  if (i == 0) {
+    tb.quiet.tx_on[ch][rate] = 1;
+    quiet_frame_start(ch, "transmit");
+  }
   if (i < 2048) tb.txbuf[ch][rate][i] = (uint8_t)b;
   if (i == 5) tb_txchk_sof(ch, rate);
   if (i == 13) tb_diag_tx_head(ch, tb.txbuf[ch][rate]);
@@ -502,6 +570,8 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   f.len = len > 2048 ? 2048 : len;
   memcpy(f.b, tb.txbuf[ch][rate], (size_t)f.len);
   pcap_frame(ch, 0, sof_sim, &f);
+  tb.quiet.tx_on[ch][rate] = 0;
+  tb.quiet.idle_since = tb.now_dut;
   if (tb_phy_tx_frame(ch, rate, sof_dut, &f)) return;  // cut by a dead clock: judged there
   if (tb.phase < TB_P_RUN && !tb.in_reset_grace) {
     tb_error("frame sent on ch%d before the block was enabled", ch);
@@ -532,6 +602,7 @@ int km_tb_phy_rx_poll(int ch, int rate, double dut_ns, double sample_sim, int *l
   q->head = (q->head + 1) % TB_PHYQ;
   q->n--;
   tb.phy_busy[ch] = 1;
+  quiet_frame_start(ch, "receive");
   *lane4 = e->lane4;
   *err_at = e->err_at;
   return tb.phy_cur[ch].f.len;
@@ -556,7 +627,10 @@ void km_tb_phy_rx_sfd(int ch, int rate, double sfd_sim, double sfd_dut) {
   if (verdict == KMM_RX_PCF) tb_sc_pcf(ch, rate, &e->f, sfd_dut);
 }
 
-void km_tb_phy_rx_end(int ch) { tb.phy_busy[ch] = 0; }
+void km_tb_phy_rx_end(int ch) {
+  tb.phy_busy[ch] = 0;
+  tb.quiet.idle_since = tb.now_dut;
+}
 
 /* ---------------------------------------------------------------- end of test */
 static int cmp_dbl(const void *a, const void *b) {

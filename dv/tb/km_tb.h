@@ -198,6 +198,19 @@ typedef struct {
   uint64_t cleared_pc[KMM_MAX_CH][KMM_NUM_PC];
 } tb_poll_t;
 
+/* Counter readback in the sync roles, where PCFs never stop (km_tb.c): it starts on a quiet
+ * line, since the block counts a frame at MAC done or MAC end and the model at the pins. */
+typedef struct {
+  int tx_on[KMM_MAX_CH][KMM_NUM_RATE];  /* a frame on the transmit pins */
+  double idle_since;                /* DUT ns of the last frame end on any pin */
+  double wait_from;                 /* DUT ns the drain ended and the wait for quiet began */
+  int ic_valid;
+  int64_t ic_start;
+  int watch;                        /* readback issued: no frame may start on the pins */
+  int port_out;                     /* port counter reads not yet answered */
+  double start, port_end;           /* first request, last port answer (0 not yet) */
+} tb_quiet_t;
+
 typedef struct {
   /* configuration of the build and run */
   char test[64], outdir[256];
@@ -263,6 +276,7 @@ typedef struct {
   tb_sc_t sc;
   tb_poll_t poll;
   tb_syncchk_t sy;
+  tb_quiet_t quiet;
 } tb_t;
 
 extern tb_t tb;
@@ -272,6 +286,7 @@ int tb_load_case(const char *path);
 void tb_program(void);              /* queue every register and table write, block disabled */
 void tb_enable(void);
 void tb_readback(void);
+void tb_quiet_port_answer(void);    /* a port counter or status read of the readback answered */
 void tb_wb_write(uint32_t addr, uint32_t data);
 void tb_wb_read(uint32_t addr, int kind, int a, int b);
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err);

@@ -126,11 +126,15 @@ void tb_enable(void) {
 void tb_readback(void) {
   const kmm_cfg_t *c = &tb.cfg;
   tb_wb_read(KM_STATS_STATUS, TB_RD_STATS, 0, 0);
+  tb.quiet.port_out = 1;
   for (int ch = 0; ch < c->num_ch; ch++)
     for (int k = 0; k < KMM_NUM_PC; k++) {
       tb_wb_read(KM_PORT_CTR_ADDR(ch, tb_port_word[k]), TB_RD_PORT, ch, k);
-      if (k >= KMM_PC_TX_OCTETS)  // the high word, latched by the low read
+      tb.quiet.port_out++;
+      if (k >= KMM_PC_TX_OCTETS) {  // the high word, latched by the low read
         tb_wb_read(KM_PORT_CTR_ADDR(ch, tb_port_word[k] + 1), TB_RD_PORT, ch, k + 100);
+        tb.quiet.port_out++;
+      }
     }
   for (int v = 0; v < c->num_vl; v++) {
     if (!c->vl[v].valid) continue;
@@ -142,6 +146,7 @@ void tb_readback(void) {
 static uint32_t octet_lo[KMM_MAX_CH][KMM_NUM_PC];
 
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
+  if (t->kind == TB_RD_PORT || t->kind == TB_RD_STATS) tb_quiet_port_answer();
   if (err) {
     tb_error("WB read error (kind %d, %d, %d)", t->kind, t->a, t->b);
     return;
