@@ -22,7 +22,15 @@ failures, not counted.
   behind the same frame, which the store-and-forward switch starts sending before the IN has
   arrived (egress waits up to 11.6 us). The case's MAX_TX_DELAY covers one such wait, not two,
   and its 20 us integration cycle leaves no room for both: a fault of the case, which needs a
-  longer cycle or shorter RC frames. The counter readback passes (read on a quiet line).
+  longer cycle or shorter RC frames. A copy of the case with 40 us cycles, MAX_TX_DELAY 28 us and
+  EXPECTED_PIT 30 us, run by hand, had 0 of 44 INs out of schedule (and 9 PCFs behind an RC
+  frame, under the case's 10). The counter readback passes (read on a quiet line).
+* tb_pcf_tt_order (seed 62), not in ``dv/known_failures.txt``: stops at 6 ns on
+  ``a_stall_in_reset`` (``km_host_wb_chk``), before any testbench access, on the current
+  design and on the testbench before the quiet-line readback alike. With the random initial
+  state the Wishbone reset synchronizer's output can start low, so no falling edge reaches the
+  asynchronous reset of ``out_of_reset_q``, which keeps its random 1 until the first clock edge,
+  where the assertion samples STALL low. Not diagnosed further (design or checker).
 * unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
   before integration on the best IN (queue and slot by priority alone, any IN integrates at
   once, also after an async clique). With those three rules put back in a scratch copy of the
