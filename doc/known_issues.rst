@@ -27,10 +27,10 @@ failures, not counted.
   frame, under the case's 10). The counter readback passes (read on a quiet line).
 * tb_pcf_tt_order (seed 62), not in ``dv/known_failures.txt``: stops at 6 ns on
   ``a_stall_in_reset`` (``km_host_wb_chk``), before any testbench access, on the current
-  design and on the testbench before the quiet-line readback alike. With the random initial
-  state the Wishbone reset synchronizer's output can start low, so no falling edge reaches the
-  asynchronous reset of ``out_of_reset_q``, which keeps its random 1 until the first clock edge,
-  where the assertion samples STALL low. Not diagnosed further (design or checker).
+  design and on the testbench before the quiet-line readback alike. A likely cause, not
+  checked in a waveform: with the random initial state the Wishbone reset synchronizer's output
+  can start low, so no falling edge reaches the asynchronous reset of ``out_of_reset_q``, which
+  keeps a random 1 until the first clock edge, where the assertion samples STALL low.
 * unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
   before integration on the best IN (queue and slot by priority alone, any IN integrates at
   once, also after an async clique). With those three rules put back in a scratch copy of the
