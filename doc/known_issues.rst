@@ -27,10 +27,11 @@ failures, not counted.
   frame, under the case's 10). The counter readback passes (read on a quiet line).
 * tb_pcf_tt_order (seed 62) and tb_sync_loss_launch (seed 61), not in
   ``dv/known_failures.txt``: stop at 6 and 7 ns on ``a_stall_in_reset`` (``km_host_wb_chk``),
-  before any testbench access, also with the testbench before the quiet-line readback. A likely cause, not
-  checked in a waveform: with the random initial state the Wishbone reset synchronizer's output
-  can start low, so no falling edge reaches the asynchronous reset of ``out_of_reset_q``, which
-  keeps a random 1 until the first clock edge, where the assertion samples STALL low.
+  before any testbench access, also with the testbench before the quiet-line readback. A
+  likely cause, not checked in a waveform: with the random initial state the Wishbone reset
+  synchronizer's output can start low, so no falling edge reaches the asynchronous reset of
+  ``out_of_reset_q``, which keeps a random 1 until the first clock edge, where the assertion
+  samples STALL low.
 * unit_sync_engine, unit_sync_engine_flight: the bench's reference model still holds the rules
   before integration on the best IN (queue and slot by priority alone, any IN integrates at
   once, also after an async clique). With those three rules put back in a scratch copy of the
