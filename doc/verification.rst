@@ -385,7 +385,11 @@ buffer's rebinding:
   end; idle-line INs within 4.7 ns of the slot; at the peer within 15 ns of schedule.
   With the network model's switch egress queues it fails: 15 INs reach the peer with tc past
   MAX_TX_DELAY, having waited for the same RC frame in the block and at the switch egress
-  (``known_issues.rst``); RC jitter, IN waits and their tc as above.
+  (``known_issues.rst``); RC jitter, IN waits and their tc as above. Before the quiet-line
+  readback it also failed there: port 0 ``tx_octets`` read 64 above the model, a PCF (SOF
+  881,997 ns) still on the pins at the read (882,571 ns). Read on a quiet line, the port
+  counters match; it began 0-7 us after the drain in the SM and SC tests run with it, the
+  port reads were answered within 1.4 us, and no frame reached the pins meanwhile.
 * tb_sm_dispatch fails on one point: the IN of the integration cycle is requested at the
   origin's own pulse and leaves about 10 us after its slot, which had passed when integration
   set the origin (its tc then exceeds MAX_TX_DELAY: every receiver must refuse it). Otherwise
