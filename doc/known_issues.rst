@@ -25,10 +25,11 @@ failures, not counted.
   longer cycle or shorter RC frames. A copy of the case with 40 us cycles, MAX_TX_DELAY 28 us and
   EXPECTED_PIT 30 us, run by hand, had 0 of 44 INs out of schedule (and 9 PCFs behind an RC
   frame, under the case's 10). The counter readback passes (read on a quiet line).
-* tb_pcf_tt_order (seed 62), tb_sync_loss_launch (seed 61) and tb_sync_prio_degraded (seed
-  62), not in ``dv/known_failures.txt``: stop at 6-7 ns on ``a_stall_in_reset``
-  (``km_host_wb_chk``), before any testbench access, also with the testbench before the
-  quiet-line readback. A
+* tb_pcf_tt_order, tb_sync_prio_degraded (seed 62), tb_sync_loss_launch and the eight
+  tb_sync_faulty tests (seed 61), not in ``dv/known_failures.txt``: stop at 6-7 ns on
+  ``a_stall_in_reset`` (``km_host_wb_chk``), before any testbench access; tb_pcf_tt_order,
+  tb_sync_loss_launch and tb_sync_prio_degraded were also run, with the same stop, on the
+  testbench before the quiet-line readback. A
   likely cause, not checked in a waveform: with the random initial state the Wishbone reset
   synchronizer's output can start low, so no falling edge reaches the asynchronous reset of
   ``out_of_reset_q``, which keeps a random 1 until the first clock edge, where the assertion
