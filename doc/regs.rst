@@ -211,8 +211,8 @@ bits     name        meaning
                      10 late at arming, 11 late on a COMMIT_CYCLE write or cycle jump while
                      armed, 12 no cycle origin, 13 IC_DUR or CC_LOG2 changed between COMMIT
                      and the swap, 14 target cycle reached without sync (``sync_ok`` low),
-                     15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD or
-                     COMMIT_LEAD too short for the port rate
+                     15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD below the
+                     rate's minimum or not below the cycle, or COMMIT_LEAD too short
 21:20    ERR_CH      channel of a table error (codes 2-9, 15, 16)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================

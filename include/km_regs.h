@@ -176,7 +176,7 @@
 #define KM_COMMIT_CC_LEN       13u
 #define KM_COMMIT_SYNC_LOST    14u
 #define KM_COMMIT_NEXT_FIELD   15u         /* w1 selector or w2/w3 free-by time wrong */
-#define KM_COMMIT_LEAD_SHORT   16u         /* LEAD or COMMIT_LEAD too short for the rate */
+#define KM_COMMIT_LEAD_SHORT   16u         /* LEAD out of range, COMMIT_LEAD too short */
 
 /* Interrupts */
 #define KM_IRQ_STATUS          0x500u      /* W1C */

@@ -75,10 +75,27 @@ Commit check (``km_host_imgchk``), per channel, on the image words: selectors 0 
 0 on every entry exactly when the table has no entry of that mode; an entry of the mode has
 selector 1 and its own offset; any other has ``off[k] <= H[k] <= max(off[k], H[k+1] - dmin)``
 (the last against ``H[0] +`` cycle length), ``dmin`` the 92-byte time (74, 736, 7360 ns).
-Failing that is code 15. Code 16: a channel with entries whose shadow rate gives ``LEAD <=``
-longest frame (MAX_FRAME + 28 byte times) + 12 ns, that is 1,249 / 12,380 / 123,692 ns at
-10G / 1G / 100M, or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle
-has been staged, and one fetched but not staged is fetched again from the armed bank.
+Failing that is code 15. Code 16, per channel with entries, at the shadow rate:
+
+======================================= ============================ =====================
+LEAD covers                             term                         10G / 1G / 100M, ns
+======================================= ============================ =====================
+pop, insert, 6 settle cycles, decision  32 cycles                    64 / 64 / 64
+buffer read, projection age             48 ns                        48 / 48 / 48
+lane pad, first word into the PHY       2 word times                 14 / 128 / 1,280
+minimum (``LEAD`` below it: code 16)                                 126 / 240 / 1,392
+======================================= ============================ =====================
+
+Also code 16: ``LEAD >=`` the cycle length (the walk, at most one cycle ahead, could not reach
+the entry), or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle has
+been staged, and one fetched but not staged is fetched again from the armed bank. ``PATH_LAT``
+and a filled PHY FIFO come on top and are not checked.
+
+LEAD need not cover the longest frame. The guards come from free-by times, and the walk's
+current entry carries the free-by time of every later entry of its mode, the next cycle's
+included (``H[0] +`` cycle length), so a lower frame is guarded against a RESERVE or PREEMPT
+entry that is not yet staged, however far ahead. LEAD only has to bring a staged frame to the
+line by its dispatch.
 
 Staging. When ``now + lead >= dispatch`` the entry is staged if ``sync_ok`` (else skipped): one
 TT pop in flight, a hit becomes a held frame, a miss is counted ``tt_empty``. PCF slots enter
@@ -230,8 +247,8 @@ Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
 ``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
 acked. The walk has the RAM port first; an access waits at most two cycles.
 
-Settings: ``lead`` must cover pop, insert, 6 settle cycles, the buffer read and the MAC and PHY
-path (about 200 ns at 10 Gbit/s); ``hol_timeout`` 0 turns the HOL drop off.
+Settings: ``lead`` at least the code-16 minimum plus ``PATH_LAT``; ``hol_timeout`` 0 turns the
+HOL drop off.
 
 Limits:
 
