@@ -4,7 +4,7 @@
 # dv/tests/gen/gen_tx_line.py.
 TESTS += tb_tx_resv_hole tb_tx_resv_mix_10g tb_tx_resv_mix_1g tb_tx_resv_mix_100m tb_tx_late \
   tb_tx_late_cut tb_tx_ifg_dic tb_tx_bag_commit tb_tx_lead_100m tb_tx_lead_short tb_tx_lead_edge \
-  tb_tx_lead_commit tb_tx_free_by_check
+  tb_tx_lead_commit tb_tx_free_by_check tb_tx_lead_edge_1g tb_tx_lead_cycle
 
 run_tb_tx_resv_hole:
 	$(call tb_run,tb_tx_resv_hole,$(TB_BENCH),tx_resv_hole.txt,+seed=61)
@@ -41,6 +41,12 @@ run_tb_tx_lead_edge:
 
 run_tb_tx_lead_commit:
 	$(call tb_run,tb_tx_lead_commit,$(TB_BENCH),tx_lead_commit.txt,+seed=71)
+
+run_tb_tx_lead_edge_1g:
+	$(call tb_run,tb_tx_lead_edge_1g,$(TB_BENCH),tx_lead_edge_1g.txt,+seed=74)
+
+run_tb_tx_lead_cycle:
+	$(call tb_run,tb_tx_lead_cycle,$(TB_BENCH),tx_lead_cycle.txt,+seed=75)
 
 run_tb_tx_free_by_check:
 	$(call tb_run,tb_tx_free_by_check,$(TB_BENCH),tx_free_by_check.txt,+seed=73)

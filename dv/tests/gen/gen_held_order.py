@@ -62,7 +62,6 @@ def gen_sync_loss_launch():
     c.lines.append("peer sm 3 020000000022 00000002 4 1010")
     c.peer("es", 3, PEER)
     c.reg("commit_lead", 30000)
-    c.reg("lead", 13000)  # above the longest frame at 1G, which commit code 14 asks for
     c.reg("transition", 10000)
     c.lines.append("# bank 0: the initial tables")
     loss_tables(c, "1G")

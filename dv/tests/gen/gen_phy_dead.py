@@ -59,13 +59,12 @@ def gen_phy_dead_tx():
     c = new_case("phy_dead_tx", "Transmit: MII clock stops mid-frame, commit to GMII and back")
     common_regs(c, ["10G", "100M"], ic_dur=CC)
     tx_pools(c, be_cells=120)
-    c.reg("commit_lead", 130000)  # above LEAD, as commit code 14 asks
-    c.reg("lead", 125000)  # above the longest frame at 100M
+    c.reg("commit_lead", 60000)  # LEAD, prefetch and a 400-byte frame at 100 Mbit/s
     c.reg("transition", 10000)
     banks(c, [["10G", "100M"], ["10G", "1G"]])
     # ch1's VL 2 frame of cycle 2 leaves at 250040 and lasts 17 us at 100 Mbit/s
     c.opt("clk_stop", f"1 mii tx {2 * CC + CC // 2 + 40 + 8000} {4 * CC + CC // 2}")
-    c.lines.append(f"commit {2 * CC + 64000} 1 4 ok")  # after the stop; ch1 to 1G at 400 us
+    c.lines.append(f"commit {2 * CC + 80000} 1 4 ok")  # after the stop; ch1 to 1G at 400 us
     c.lines.append(f"commit {5 * CC + 20000} 0 7 ok")  # clock back at 450 us; ch1 to 100M
     # again inside the VL 2 frame of cycle 7, now without a commit: MII resumes on its return
     c.opt("clk_stop", f"1 mii tx {7 * CC + CC // 2 + 40 + 8000} {7 * CC + 90000}")
@@ -96,7 +95,6 @@ def gen_phy_dead_rx():
     c = new_case("phy_dead_rx", "Receive: GMII clock stops mid-frame, commit to XGMII and back")
     common_regs(c, ["10G", "1G"], ic_dur=CC)
     c.reg("commit_lead", 60000)
-    c.reg("lead", 13000)  # above the longest frame at 1G, which commit code 14 asks for
     c.reg("transition", 10000)
     banks(c, [["10G", "1G"], ["10G", "10G"]])
     b = 4 * CC
@@ -140,7 +138,6 @@ def gen_rx_rate_cable(name, link):
     c = new_case(name, f"Receive rate change 10G to 1G with partner over {link} ns of cable")
     common_regs(c, ["10G", "10G"], ic_dur=CC)
     c.reg("commit_lead", 60000)
-    c.reg("lead", 13000)  # above the longest frame at 1G, which commit code 14 asks for
     c.reg("transition", 20000)  # above the cable delay and a maximum frame at 1 Gbit/s
     acc = [(ch, lo, hi, 6) for ch in range(2) for lo, hi in ((0, 3000), (CC - 3000, CC - 1))]
     banks(c, [["10G", "10G"], ["10G", "1G"]], acc)

@@ -261,7 +261,6 @@ def gen_commit(name, first, commits, fail_at, reuse_vl=True):
                  "VLs, windows, rates")
     common_regs(c, ["10G", "10G"], ic_dur=CMT_CC)
     c.reg("commit_lead", 18000)
-    c.reg("lead", 13000)  # above the longest frame at 1G, which commit code 14 asks for
     c.reg("transition", 6000)
     for i, cells in enumerate([48, 48, 56, 24, 24, 48]):
         c.reg(f"pool_limit{i}", cells)

@@ -207,7 +207,6 @@ def gen_tx_rate():
     for ch in range(2):
         c.reg(f"ref_limit_be{ch}", 2)  # 100 Mbit/s cannot keep up: its replicas drop, counted
     c.reg("commit_lead", 150000)  # covers a maximum frame at 100 Mbit/s (123 us)
-    c.reg("lead", 125000)  # above the longest frame at 100M, which commit code 14 asks for
     # HOL_TIMEOUT above the longest legitimate wait (a 100 Mbit/s period, about 415 us); the
     # drain outlasts a queue of blocked heads (the reference limit, 2), so each is dropped and
     # counted before the readback; set before the table sets, which copy the registers

@@ -11,6 +11,7 @@ PEER_HEX = PEER.replace(":", "")
 BYTE_PS = {"10G": 800, "1G": 8000, "100M": 80000}
 MAX_WIRE = 8 + 1518 + 12  # longest frame with preamble and IFG, bytes
 TT_WIRE = 8 + 64 + 12     # a 59-byte host TT frame: padded, SN, FCS
+LEAD_MIN = {"10G": 126, "1G": 240, "100M": 1392}  # code 16's pipeline minimum (units/sched.rst)
 
 
 def wire_ns(rate, nbytes):
@@ -220,11 +221,11 @@ def gen_bag_commit():
 
 
 def gen_lead():
-    """lead against the port rate. tx_lead_100m: lead 130 us at 100 Mbit/s (above 16 bits), a TT
-    frame admitted 100 us before its dispatch waits for the next cycle's, RESERVE entries under
-    maximum-length BE, and a commit of the same tables is accepted. tx_lead_short: lead 20 us; a
-    commit that moves ch1 to 100 Mbit/s with dispatch entries fails (lead short), one to 1 Gbit/s
-    is accepted."""
+    """Code 16 (units/sched.rst). tx_lead_100m: lead 130 us at 100 Mbit/s (above 16 bits, under
+    the 400 us cycle), a TT frame admitted 100 us before its dispatch waits for the next cycle's,
+    RESERVE entries under maximum-length BE, and a commit of the same tables is accepted.
+    tx_lead_short: lead 125 ns, under every rate's minimum: a commit with entries on ch1 fails at
+    10G, 1G and 100M, one with no entries is accepted."""
     c = ResvCase("tx_lead_100m", "lead above 65,535 ns at 100 Mbit/s")
     cc = 400000
     setup(c, "100M", cc, 130000)
@@ -254,30 +255,55 @@ def gen_lead():
     c.opt("drain", 1500000)
     c.write()
 
-    c = ResvCase("tx_lead_short", "Commit refused: lead not above the longest frame at the port rate")
+    c = ResvCase("tx_lead_short", "Commit refused: lead under the pipeline minimum at every rate")
     cc = 100000
-    setup(c, "10G", cc, 20000)
+    setup(c, "10G", cc, LEAD_MIN["10G"] - 1)  # no dispatch entries run at this lead
     c.reg("commit_lead", 40000)
     c.vl(1, 0x0101, "tt", mask=3)
-    for ch in range(2):
-        c.disp(ch, 50000 + 40 * ch, 1)
-    for b, rate in ((1, "100M"), (2, "1G")):
+    for b, rate in enumerate(("10G", "1G", "100M"), start=1):
         c.lines.append(f"bank {b}")
-        c.reg("rate0", "10G")
         c.reg("rate1", rate)
-        for ch in range(2):
-            c.disp(ch, 50000 + 40 * ch, 1)
+        c.disp(1, 50000, 1)
         c.lines.append("bank -")
-    c.lines.append("commit 10000 1 2 code16:1")
-    c.lines.append("commit 210000 2 4 ok")
-    cycles = 6
-    end = cycles * cc
+    c.lines.append("bank 4")
+    c.reg("rate1", "100M")  # no entries: code 16 does not apply
+    c.lines.append("bank -")
+    for k in range(3):
+        c.lines.append(f"commit {10000 + k * cc} {1 + k} {2 + k} code16:1")
+    c.lines.append(f"commit {10000 + 3 * cc} 4 5 ok")
+    end = 7 * cc
     c.opt("max_cycles", (end + 2000000) // 2)
-    c.load("tt", 1, 100, cc, 1000, end)
     c.load_be(3, 64, 1514, 20000, end)
     c.write()
-    gen_lead_edge("tx_lead_edge", 123600, 200000, "code16:1")  # just under 123,692 ns at 100M
-    gen_lead_edge("tx_lead_commit", 13000, 13060, "code16:0")  # COMMIT_LEAD not LEAD + 64 ns
+    # one under the 100M and the 1G minimum, each accepted at the faster rate
+    gen_lead_edge("tx_lead_edge", "1G", "100M", LEAD_MIN["100M"] - 1, 200000, "code16:1")
+    gen_lead_edge("tx_lead_edge_1g", "10G", "1G", LEAD_MIN["1G"] - 1, 200000, "code16:1")
+    # COMMIT_LEAD equal to LEAD + 64 ns
+    gen_lead_edge("tx_lead_commit", "1G", "100M", 13000, 13064, "code16:0")
+    gen_lead_cycle()
+
+
+def gen_lead_cycle():
+    """Code 16 for LEAD equal to the cycle length, IC_DUR 10 us << CC_LOG2 1: a commit with entries
+    on both channels is refused; the initial tables have none, so nothing runs at that lead."""
+    c = ResvCase("tx_lead_cycle", "Commit refused: lead equal to the cycle length")
+    ic = 10000
+    common_regs(c, ["1G", "1G"], cc_log2=1, ic_dur=ic)
+    c.peer("es", 3, PEER)
+    for i, cells in enumerate([64, 48, 72, 24, 24, 24]):
+        c.reg(f"pool_limit{i}", cells)
+    c.reg("lead", 2 * ic)
+    c.reg("commit_lead", 40000)
+    c.vl(1, 0x0101, "tt", mask=3)
+    c.lines.append("bank 1")
+    for ch in range(2):
+        c.disp(ch, 5000 + 40 * ch, 1)
+    c.lines.append("bank -")
+    c.lines.append("commit 10000 1 4 code16:0")
+    end = 10 * 2 * ic
+    c.opt("max_cycles", (end + 2000000) // 2)
+    c.load_be(3, 64, 1514, 20000, end)
+    c.write()
 
 
 def gen_free_by_check():
@@ -313,20 +339,20 @@ def gen_free_by_check():
     c.write()
 
 
-def gen_lead_edge(name, lead, commit_lead, verdict):
-    """Commit refused with code 14: lead just under the 100 Mbit/s bound, or COMMIT_LEAD not above
-    lead; then a commit of table set 2 (ch1 at 1G, lead covering it) is judged."""
+def gen_lead_edge(name, rate, short_rate, lead, commit_lead, verdict):
+    """Commit of table set 1 (ch1 at short_rate) judged with verdict, then set 2 (ch1 at rate,
+    where the lead is enough) judged: accepted if only the rate made set 1 fail."""
     c = ResvCase(name, f"Commit check of lead {lead} ns, COMMIT_LEAD {commit_lead} ns")
     cc = 200000
-    setup(c, "1G", cc, lead)
+    setup(c, rate, cc, lead)
     c.reg("commit_lead", commit_lead)
     c.vl(1, 0x0101, "tt", mask=3, mfs=105)
     for ch in range(2):
         c.disp(ch, 100000 + 40 * ch, 1)
-    for b, rate in ((1, "100M"), (2, "1G")):
+    for b, ch1_rate in ((1, short_rate), (2, rate)):
         c.lines.append(f"bank {b}")
-        c.reg("rate0", "1G")
-        c.reg("rate1", rate)
+        c.reg("rate0", rate)
+        c.reg("rate1", ch1_rate)
         for ch in range(2):
             c.disp(ch, 100000 + 40 * ch, 1)
         c.lines.append("bank -")
