@@ -232,14 +232,21 @@ tb_tx_ifg_dic       bench 10G   24 RESERVE entries 70 ns apart, 69-byte        I
 tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   BAG at a
                                 BAG 2 ms, next frame at 0.15 ms: not before    commit
                                 2 ms (last release + new BAG)
-tb_tx_lead_100m     bench 100M  lead 130 us: a TT frame written 100 us before  lead
-                                its dispatch waits a cycle; commit accepted
-tb_tx_lead_short    bench 10G   lead 20 us: commit moving ch1 to 100M with     lead
-                                entries refused (code 16, ch1); to 1G accepted
-tb_tx_lead_edge     bench 1G    lead 123,600 ns: ch1 to 100M refused (code     lead
-                                14), to 1G accepted
-tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    lead
-                                (code 16, ch0), both commits
+tb_tx_lead_100m     bench 100M  lead 130 us in a 400 us cycle: a TT frame      lead
+                                written 100 us before its dispatch waits a
+                                cycle; commit accepted
+tb_tx_lead_short    bench 10G   lead 125 ns, under every rate's minimum (126,  lead
+                                240, 1,392 ns): entries on ch1 at 10G, 1G,
+                                100M refused (code 16, ch1); no entries
+                                accepted
+tb_tx_lead_edge     bench 1G    lead 1,391 ns: ch1 to 100M refused (code 16),  lead
+                                at 1G accepted
+tb_tx_lead_edge_1g  bench 10G   lead 239 ns: ch1 to 1G refused (code 16), at   lead
+                                10G accepted
+tb_tx_lead_cycle    bench 1G    lead 20 us = IC_DUR 10 us << CC_LOG2 1: a      lead
+                                commit with entries refused (code 16, ch0)
+tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,064 ns = lead 13,000 + 64:      lead
+                                refused (code 16, ch0), both commits
 ==================  ==========  =============================================  ============
 
 tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel

@@ -225,7 +225,7 @@ def gen_lead():
     the 400 us cycle), a TT frame admitted 100 us before its dispatch waits for the next cycle's,
     RESERVE entries under maximum-length BE, and a commit of the same tables is accepted.
     tx_lead_short: lead 125 ns, under every rate's minimum: a commit with entries on ch1 fails at
-    10G, 1G and 100M, one with no entries is accepted."""
+    10G, 1G and 100M, one with no entries (a VL change) is accepted."""
     c = ResvCase("tx_lead_100m", "lead above 65,535 ns at 100 Mbit/s")
     cc = 400000
     setup(c, "100M", cc, 130000)
@@ -265,8 +265,8 @@ def gen_lead():
         c.reg("rate1", rate)
         c.disp(1, 50000, 1)
         c.lines.append("bank -")
-    c.lines.append("bank 4")
-    c.reg("rate1", "100M")  # no entries: code 16 does not apply
+    c.lines.append("bank 4")  # no entries: code 16 does not apply
+    c.vl(1, 0x0101, "tt", mask=3, mfs=100)
     c.lines.append("bank -")
     for k in range(3):
         c.lines.append(f"commit {10000 + k * cc} {1 + k} {2 + k} code16:1")
