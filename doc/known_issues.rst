@@ -103,8 +103,11 @@ Not covered by a project test
   every channel of its mask, not after it has ended there: the MAC reports a frame done when its
   last word enters the PHY interface, before the PHY FIFO has drained.
 * Commit code 15: only a RESERVE entry's own free-by word is tested (tb_tx_free_by_check), not
-  the selector rules or the chain bound of other entries. Code 16 is tested on LEAD
-  (tb_tx_lead_short, tb_tx_lead_edge) and on COMMIT_LEAD (tb_tx_lead_commit).
+  the selector rules or the chain bound of other entries. Code 16 is tested one below each
+  rate's minimum (tb_tx_lead_short at 10G, tb_tx_lead_edge_1g at 1G, tb_tx_lead_edge at 100M),
+  at LEAD equal to the cycle length (tb_tx_lead_cycle) and at COMMIT_LEAD = LEAD + 64 ns
+  (tb_tx_lead_commit); a LEAD exactly at a minimum, or 1 ns below the cycle length, is not
+  committed in any test, nor a channel without entries against the cycle or COMMIT_LEAD rule.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
