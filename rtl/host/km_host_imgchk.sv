@@ -51,12 +51,13 @@ module km_host_imgchk
   // Shortest TT frame with preamble, IFG and lane pad, 92 byte times, rounded down: a looser
   // check than any host's rounding. 10G, 1G, 100M.
   localparam logic [NUM_RATE-1:0][15:0] DMIN_NS = {16'd7360, 16'd736, 16'd73};
-  // LEAD must exceed the longest frame (MAX_FRAME + preamble, IFG, lane pad) plus the 6 settle
-  // cycles, rounded up; COMMIT_LEAD must exceed LEAD by the staging pipeline.
-  localparam int LONG_BYTES = MAX_FRAME + 28;
-  localparam logic [NUM_RATE-1:0][23:0] LEAD_MAX_BAD_NS = {
-    24'(LONG_BYTES * 80 + 12), 24'(LONG_BYTES * 8 + 12), 24'((LONG_BYTES * 8 + 9) / 10 + 12)
-  };
+  // LEAD must cover the staging pipeline: 32 cycles (pop, insert, settle, decision), the buffer
+  // read and projection age, and two word times (lane pad, first word into the PHY); it must
+  // stay below the cycle length, the walk's reach. COMMIT_LEAD must exceed LEAD by the staging
+  // pipeline. Free-by guards make a longest-frame bound unnecessary.
+  localparam logic [NUM_RATE-1:0][23:0] LEAD_MIN_NS = {
+    24'd1392, 24'd240, 24'd126
+  };  // 100M, 1G, 10G
   localparam int ARM_MARGIN_NS = 64;
 
   typedef logic [ABS_W-1:0] abs_t;
@@ -145,7 +146,8 @@ module km_host_imgchk
   assign dw_vld = word_vld_i && !start_i && dw_q != '0 && kind_i == KM_IMG_PLAIN;
   assign dw = dw_q;
   assign disp_cnt_word = word_vld_i && !start_i && kind_i == KM_IMG_DISP_CNT;
-  assign lead_bad = lead_i <= LEAD_MAX_BAD_NS[rate_i[ch_i]] || 33'(arm_lead_i) <= lead_arm_q;
+  assign lead_bad = lead_i < LEAD_MIN_NS[rate_i[ch_i]] || CC_LEN_W'(lead_i) >= cc_len_i ||
+                    33'(arm_lead_i) <= lead_arm_q;
   assign sel_bad = word_i[RES_SEL_LSB+:SEL_W] == 2'd3 || word_i[PRE_SEL_LSB+:SEL_W] == 2'd3;
   assign dmin = DMIN_NS[rate_i[nx_ch_s1]];
 
