@@ -123,7 +123,8 @@ in the held list, not in the PHY).
 A lower frame fits when all of these hold:
 
 - ``proj_start + dur + pad <= guard``: the earliest RESERVE free-by time (held, pending or the
-  walk's entry); for a frame aborted before, the earliest TT dispatch of any mode [T8];
+  walk's entry), or it can still be cut in time (below) for a PREEMPT free-by time at or before
+  that guard; for a frame aborted before, the earliest TT dispatch of any mode [T8];
 - before the earliest PREEMPT free-by time it either ends (with the pad), or can still be cut in time:
   ``proj_start + len x 0.297 + abort tail + 64 ns <= dispatch`` (see preemption);
 - while a commit is armed, ``proj_start + dur <=`` the start of the target communication
@@ -184,7 +185,9 @@ has ended. The abort (``sch_txm_abort_o``, one cycle) therefore leads by the str
 
   stream = (rec_end − line_now) / (4 x byte time)      remaining bytes / 8 beats x 2 ns
          ≈ x 0.344 (10G), x 0.035 (1G), x 0.0035 (100M)  shift-add, ~10 % over for buffer gaps
-  abort when  rec_end + pad > dispatch  and  line_now + tail[rate] + stream + 32 ns >= dispatch
+  abort when  rec_end + pad > guard  and  line_now + tail[rate] + stream + 32 ns >= guard
+  guard = the PREEMPT free-by time, or the RESERVE one: a frame started to be cut for a PREEMPT
+          frame that then goes away (empty pop, sync loss) is cut for the reservation
   tail = one word (MAC output slot) + /E/ /T/ + IFG (28 bytes) + 16 ns + pad = 52, 368, 3536 ns
 
 Then the stream ends, /E/ /T/ and the IFG are out and the PREEMPT frame is staged before it
@@ -239,9 +242,10 @@ the launch targets, and at 100M the silicon bound plus one MII cycle of spread i
 start.
 
 Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at the decision and
-``meta.hold`` set for TT. A TT frame staged from the armed bank takes that bank's rate
-(``host_sch_rate_next_i``) for its tag, launch adapter, line time and margin, so it waits on the
-new adapter while the old one drains [T7]. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
+``meta.hold`` set for TT. A TT frame takes the rate of its entry's bank (kept in the held
+entry) for its tag, launch adapter, line time and margin: while that bank is armed its rate
+(``host_sch_rate_next_i``), so it waits on the new adapter while the old one drains [T7]; once
+that bank is active, the active rate, also when the next commit has armed in between. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
 ``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are

@@ -46,7 +46,7 @@ package km_sch_pkg;
     km_cell_t       head;
     km_len_t        len;
     km_vl_idx_t     vl;
-    logic           nb;      // TT: staged from the armed bank, goes at its port rate
+    logic           bank;    // TT: its entry's bank; goes at that bank's port rate
     km_pcf_fields_t pcf;
   } held_t;
 

@@ -9,7 +9,8 @@ module km_sch_preempt
     input  logic                     rst_n,
     input  km_rate_e                 rate_i,
     input  tcmp_t                    line_now_i,
-    input  guard_t                   guard_pre_i,     // earliest PREEMPT dispatch
+    input  guard_t                   guard_pre_i,     // earliest PREEMPT free-by time
+    input  guard_t                   guard_res_i,     // earliest RESERVE free-by time
     input  logic                     start_i,         // a lower frame starts
     input  logic     [  LOWER_W-1:0] start_idx_i,
     input  tcmp_t                    start_end_i,     // its projected line end, lane pad included
@@ -56,11 +57,23 @@ module km_sch_preempt
   logic     [    LAT_W-1:0] lead_s3_q;
   tcmp_t                    line_trig_q;
   tcmp_t                    line_tail_q;
-  logic                     pre_overlap_q;
-  logic                     pre_due_q;
+  logic                     pre_overlap_q;  // the frame crosses a PREEMPT or RESERVE guard
+  logic                     cut_due_q;
   tcmp_t                    rem_diff;
 
   assign rem_diff = rec_end_q - line_now_i;
+
+  // A frame started to be cut for a PREEMPT is cut for the RESERVE behind it if that PREEMPT
+  // frame goes away (empty pop, sync loss): the reservation still holds.
+  logic pre_cross;
+  logic res_cross;
+  logic pre_due;
+  logic res_due;
+
+  assign pre_cross = guard_pre_i.vld && !t_ge(guard_pre_i.t, rec_end_q);
+  assign res_cross = guard_res_i.vld && !t_ge(guard_res_i.t, rec_end_q);
+  assign pre_due   = t_ge(line_trig_q, guard_pre_i.t);
+  assign res_due   = t_ge(line_trig_q, guard_res_i.t);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +86,7 @@ module km_sch_preempt
       line_trig_q   <= '0;
       line_tail_q   <= '0;
       pre_overlap_q <= 1'b0;
-      pre_due_q     <= 1'b0;
+      cut_due_q     <= 1'b0;
     end else begin
       // negative: the frame is projected done; larger than any frame: saturate
       if (rem_diff[TCMP_W-1]) begin
@@ -103,8 +116,8 @@ module km_sch_preempt
                    (ABORT_TAIL_NS[rate_s2_q] + LAT_W'(ABORT_EARLY_NS + STREAM_LAT_NS));
       line_trig_q <= line_now_i + tcmp_t'(lead_s3_q);
       line_tail_q <= line_now_i + tcmp_t'(ABORT_TAIL_NS[rec_rate_q]);
-      pre_overlap_q <= guard_pre_i.vld && !t_ge(guard_pre_i.t, rec_end_q);
-      pre_due_q <= guard_pre_i.vld && t_ge(line_trig_q, guard_pre_i.t);
+      pre_overlap_q <= pre_cross || res_cross;
+      cut_due_q <= (pre_cross && pre_due) || (res_cross && res_due);
     end
   end
 
@@ -112,7 +125,7 @@ module km_sch_preempt
   // the MAC (it would be ignored), or while another start is being decided.
   assign rec_done = done_vld_i && rec_sop_q && done_idx_i == rec_idx_q && done_head_i == rec_head_q;
   assign abort_go = rec_vld_q && rec_sop_q && !rec_aborted_q && (rec_age_q == AGE_W'(TRIG_PIPE))
-                    && pre_overlap_q && pre_due_q && !hold_off_i && !rec_done;
+                    && pre_overlap_q && cut_due_q && !hold_off_i && !rec_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

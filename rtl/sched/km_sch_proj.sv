@@ -50,6 +50,7 @@ module km_sch_proj
     output logic      [  NUM_LOWER-1:0]       stable_o,
     output tcmp_t     [  NUM_LOWER-1:0]       end_o,
     output tcmp_t     [  NUM_LOWER-1:0]       end_pad_o,       // with the lane pad
+    output tcmp_t     [  NUM_LOWER-1:0]       cut_end_o,       // cut in time by then
     output logic      [  NUM_LOWER-1:0]       fit_o,
     output logic      [  NUM_LOWER-1:0]       commit_fit_o,
     output logic      [  NUM_LOWER-1:0]       preempt_fit_o,
@@ -277,6 +278,11 @@ module km_sch_proj
   tcmp_t     [NUM_LOWER-1:0]             end_pad_q;
   logic      [NUM_LOWER-1:0]             fit_q;
   logic      [NUM_LOWER-1:0]             commit_fit_q;
+  logic      [NUM_LOWER-1:0]             pre_cut_ok;  // cut in time for the PREEMPT guard
+  tcmp_t     [NUM_LOWER-1:0]             cut_end_q;
+  logic                                  pre_first;  // PREEMPT guard at or before RESERVE
+
+  assign pre_first = t_ge(gres_d_q.t - span_res, gpre_d_q.t - span_pre);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +310,11 @@ module km_sch_proj
         if (restart_i[c]) begin
           fit_q[c] <= !gall_d_q.vld || t_ge(gall_d_q.t - span_all, end_pad_q[c]);
         end else begin
-          fit_q[c] <= !gres_d_q.vld || t_ge(gres_d_q.t - span_res, end_pad_q[c]);
+          // a frame cut in time for a PREEMPT free-by time at or before the RESERVE one has
+          // left the line by then: a PREEMPT cuts, it does not reserve [T8]
+          fit_q[c] <= !gres_d_q.vld || t_ge(
+              gres_d_q.t - span_res, end_pad_q[c]
+          ) || (pre_cut_ok[c] && pre_first);
         end
         // while a commit is armed nothing lower may run past the boundary (rate change)
         commit_fit_q[c] <= !commit_i.vld || t_ge(commit_i.t, end_q[c]);
@@ -321,10 +331,9 @@ module km_sch_proj
   // Under a PREEMPT dispatch a lower frame starts only if it fits, or if it can still be cut in
   // time: its whole stream (len / 4 ns, with the margin of the abort trigger) plus the abort
   // tail ends before the dispatch. Otherwise it would be cut at once and the TT frame late.
-  logic  [NUM_LOWER-1:0][LAT_W-1:0] cut_lead_q;
-  tcmp_t [NUM_LOWER-1:0]            cut_end_q;
-  logic  [NUM_LOWER-1:0]            pre_fit_q;
-  logic  [NUM_LOWER-1:0][LAT_W-1:0] len_w;
+  logic [NUM_LOWER-1:0][LAT_W-1:0] cut_lead_q;
+  logic [NUM_LOWER-1:0]            pre_fit_q;
+  logic [NUM_LOWER-1:0][LAT_W-1:0] len_w;
 
   for (genvar c = 0; c < NUM_LOWER; c++) begin : g_cut_len
     assign len_w[c] = LAT_W'(qhead_i[c].len);
@@ -341,16 +350,17 @@ module km_sch_proj
                          (ABORT_TAIL_NS[rate_i] +
                           LAT_W'(ABORT_EARLY_NS + STREAM_LAT_NS + CUT_START_NS));
         cut_end_q[c] <= proj_start_q + tcmp_t'(cut_lead_q[c]);
-        pre_fit_q[c] <= !gpre_d_q.vld || t_ge(
-            gpre_d_q.t - span_pre, end_pad_q[c]
-        ) || t_ge(
-            gpre_d_q.t - span_pre, cut_end_q[c]
-        );
+        pre_fit_q[c] <= !gpre_d_q.vld || t_ge(gpre_d_q.t - span_pre, end_pad_q[c]) || pre_cut_ok[c];
       end
     end
   end
 
+  for (genvar c = 0; c < NUM_LOWER; c++) begin : g_cut_ok
+    assign pre_cut_ok[c] = gpre_d_q.vld && t_ge(gpre_d_q.t - span_pre, cut_end_q[c]);
+  end
+
   assign preempt_fit_o = pre_fit_q;
+  assign cut_end_o     = cut_end_q;
   assign rate_chg_o    = rate_i != rate_prev_q;
   assign end_o         = end_q;
   assign end_pad_o     = end_pad_q;

@@ -131,6 +131,7 @@ module km_tt_sched
   guard_t                      pend_pre_q;
   km_vl_idx_t                  pend_vl_q;
   logic                        pend_nb_q;  // staged for the armed bank
+  logic                        pend_bank_q;  // its entry's bank
   logic                        stage_nb;  // the walk's entry is of the armed bank
   logic                        pend_vld;
   logic                        stage_due;
@@ -171,6 +172,7 @@ module km_tt_sched
       pend_pre_q  <= '0;
       pend_vl_q   <= '0;
       pend_nb_q   <= 1'b0;
+      pend_bank_q <= 1'b0;
     end else begin
       now_lead_q  <= now + tcmp_t'(host_all_regs_i.lead);
       stage_due_q <= ent_vld && !ent_take && t_ge(now_lead_q, ent_t);
@@ -184,6 +186,7 @@ module km_tt_sched
             pend_pre_q  <= ent_pre;
             pend_vl_q   <= ent_vl;
             pend_nb_q   <= stage_nb;
+            pend_bank_q <= ent_bank;
           end
         end
         POP_REQ: begin
@@ -226,7 +229,7 @@ module km_tt_sched
             head: buf_sch_ttpop_rsp_i.head,
             len: buf_sch_ttpop_rsp_i.len,
             vl: pend_vl_q,
-            nb: pend_nb_q,
+            bank: pend_bank_q,
             pcf: '0
         };
       end else if (slot_fire) begin
@@ -239,7 +242,7 @@ module km_tt_sched
             head: '0,
             len: km_len_t'(PCF_LEN),
             vl: '0,
-            nb: 1'b0,
+            bank: 1'b0,
             pcf: sync_sch_slot_i.f
         };
       end
@@ -278,9 +281,11 @@ module km_tt_sched
       .pcf_t_o    (held_pcf_t)
   );
 
-  // A TT frame of the armed bank goes at that bank's rate, to the new adapter, so it can wait
-  // there for its launch while the old adapter drains [T7]; after the swap both rates agree.
-  assign held_rate = (!held.is_pcf && held.nb) ? host_sch_rate_next_i : rate;
+  // A TT frame goes at the rate of its entry's bank: of the armed bank, to the new adapter, so
+  // it can wait there for its launch while the old adapter drains [T7]; once that bank is
+  // active, at the active rate, even if the next commit has armed meanwhile.
+  assign held_rate = (!held.is_pcf && held.bank != host_all_bank_i.active) ?
+      host_sch_rate_next_i : rate;
 
   // ---------------------------------------------------------------- next IN (SM role)
   logic  [HELD_N:0] guard_pcf_vld;  // held PCFs and the next IN, in front of the guards
@@ -328,6 +333,7 @@ module km_tt_sched
   logic   [ NUM_LOWER-1:0] cand_stable;
   tcmp_t  [ NUM_LOWER-1:0] end_t;
   tcmp_t  [ NUM_LOWER-1:0] end_pad_t;
+  tcmp_t  [ NUM_LOWER-1:0] cut_end_t;
   logic   [ NUM_LOWER-1:0] fit;
   logic   [ NUM_LOWER-1:0] commit_fit;
   logic   [ NUM_LOWER-1:0] preempt_fit;
@@ -383,6 +389,7 @@ module km_tt_sched
       .stable_o      (cand_stable),
       .end_o         (end_t),
       .end_pad_o     (end_pad_t),
+      .cut_end_o     (cut_end_t),
       .fit_o         (fit),
       .commit_fit_o  (commit_fit),
       .preempt_fit_o (preempt_fit),
@@ -565,6 +572,7 @@ module km_tt_sched
       .rate_i        (rate),
       .line_now_i    (line_now),
       .guard_pre_i   (guard_pre),
+      .guard_res_i   (guard_res),
       .start_i       (go_lower),
       .start_idx_i   (pick),
       .start_end_i   (end_pad_t[pick]),         // a held frame after it starts on lane 0

@@ -23,6 +23,7 @@ module km_tt_sched_chk
     input logic                              launch_step,
     input logic       [ NUM_LOWER-1:0]       restart,
     input guard_t                            guard_res,
+    input guard_t                            guard_pre,
     input guard_t                            guard_all,
     input logic                              pcf_busy,
     input logic                              tx_pcf,
@@ -41,6 +42,7 @@ module km_tt_sched_chk
     input tcmp_t                             proj_start,
     input guard_t                            commit_bnd,
     input tcmp_t      [ NUM_LOWER-1:0]       end_all,
+    input tcmp_t      [ NUM_LOWER-1:0]       cut_end,
     input logic       [   LOWER_W-1:0]       pick,
     input tcmp_t                             now,
     input logic       [  NUM_RATE-1:0][15:0] launch_comp,
@@ -103,18 +105,29 @@ module km_tt_sched_chk
   guard_t                 commit_bnd_prev_q;
   tcmp_t  [NUM_LOWER-1:0] end_prev_q;
   logic   [NUM_LOWER-1:0] restart_prev_q;
+  tcmp_t  [NUM_LOWER-1:0] cut_prev_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_bnd_prev_q <= '0;
       end_prev_q        <= '0;
       restart_prev_q    <= '0;
+      cut_prev_q        <= '0;
     end else begin
       commit_bnd_prev_q <= commit_bnd;
       end_prev_q        <= end_all;
       restart_prev_q    <= restart;
+      cut_prev_q        <= cut_end;
     end
   end
+
+  // or it can be cut in time for a PREEMPT guard at or before the reservation guard
+  logic cut_in_time;
+  assign cut_in_time = guard_pre.vld && t_ge(
+      guard_res.t, guard_pre.t
+  ) && t_ge(
+      guard_pre.t, cut_prev_q[pick]
+  );
 
   // No lower frame starts inside a reservation guard (all guards for a restarted frame), with
   // the projection and the guard the fit was computed from (the adjusted guard is registered
@@ -124,7 +137,7 @@ module km_tt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     go_lower |-> (restart_prev_q[pick] ? (!guard_all.vld || t_ge(
       guard_all.t, end_prev_q[pick]
-  )) : (!guard_res.vld || t_ge(
+  )) : (!guard_res.vld || cut_in_time || t_ge(
       guard_res.t, end_prev_q[pick]
   ))))
   else $error("km_tt_sched: lower frame started inside a reservation guard");
@@ -253,8 +266,8 @@ module km_tt_sched_chk
   localparam int RQ_N = 8;
   localparam int RQ_W = $clog2(RQ_N);
 
-  logic                stage_nb_q;
-  logic     [RQ_N-1:0] rq_nb_q;
+  logic                stage_bank_q;  // the staged entry's bank
+  logic     [RQ_N-1:0] rq_bank_q;
   logic     [  RQ_W:0] rq_wr_q;
   logic     [  RQ_W:0] rq_rd_q;
   km_rate_e            want_rate_q;
@@ -267,22 +280,23 @@ module km_tt_sched_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_nb_q  <= 1'b0;
-      rq_nb_q     <= '0;
-      rq_wr_q     <= '0;
-      rq_rd_q     <= '0;
-      want_rate_q <= KM_RATE_10G;
+      stage_bank_q <= 1'b0;
+      rq_bank_q    <= '0;
+      rq_wr_q      <= '0;
+      rq_rd_q      <= '0;
+      want_rate_q  <= KM_RATE_10G;
     end else begin
       if (pop_issue) begin
-        stage_nb_q <= bank.armed && ent_bank != bank.active;
+        stage_bank_q <= ent_bank;
       end
       if (pop_done && pop_hit) begin
-        rq_nb_q[rq_wr_q[RQ_W-1:0]] <= stage_nb_q;
+        rq_bank_q[rq_wr_q[RQ_W-1:0]] <= stage_bank_q;
         rq_wr_q <= rq_wr_q + (RQ_W + 1)'(1);
       end
       if (tt_start) begin
         rq_rd_q     <= rq_rd_q + (RQ_W + 1)'(1);
-        want_rate_q <= rq_nb_q[rq_rd_q[RQ_W-1:0]] ? rate_next : rate;
+        // its bank's rate: the armed one's until that bank is active
+        want_rate_q <= (rq_bank_q[rq_rd_q[RQ_W-1:0]] != bank.active) ? rate_next : rate;
       end
     end
   end
@@ -333,6 +347,7 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .launch_step        (launch_step),
     .restart            (restart),
     .guard_res          (guard_res),
+    .guard_pre          (guard_pre),
     .guard_all          (guard_all),
     .pcf_busy           (pcf_busy),
     .tx_pcf             (tx_pcf),
@@ -349,6 +364,7 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .proj_start         (proj_start),
     .commit_bnd         (commit_bnd),
     .end_all            (end_t),
+    .cut_end            (cut_end_t),
     .pick               (pick),
     .now                (now),
     .launch_comp        (host_all_regs_i.launch_comp),
