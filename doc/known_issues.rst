@@ -28,25 +28,17 @@ failures, not counted.
   RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
   specified rules it reports 479 (queue order, slot choice, integration point). The model is
   to follow ``units/sync.rst``.
-* tb_tx_rate: with LEAD 125 us, which code 16 needs for its 100 Mbit/s tables, the TT frame at
-  offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
-  cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
-  1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
-* tb_phy_dead_tx: its commits need LEAD 125 us (code 16 at 100 Mbit/s), above its 100 us
-  cycle; the block then sends TT frames that the model, staging at dispatch − LEAD, found empty
-  (unexpected TT frames from 254 us on). The walk stays at most one cycle ahead, so it cannot
-  stage a LEAD past the cycle length; not diagnosed further.
-* tb_sync_loss_launch: with LEAD 13 us (code 16 at 1 Gbit/s, 20 us cycles) the block sends TT
-  frames written between dispatch − 13 us and dispatch − 2 us in the cycle where the model
-  counts them empty: not diagnosed. tb_commit, tb_commit_b, tb_phy_dead_rx, tb_rx_rate_cable and
-  tb_rx_rate_cable0 got LEAD 13 us for the same reason and were not rerun.
-* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
-  2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
-  start, so the deficit is never repaid and the average IFG stays below 12 bytes.
-* tb_tx_modes: "ch1: preemption never cut a lower frame" since the guards take the free-by
-  times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
-  free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
-  on ch1 is not met. Not diagnosed further.
+* tb_phy_dead_tx, tb_sync_loss_launch: back at LEAD 2 us (the reset value), both stop at 7 ns,
+  in reset, on the Wishbone checker's ``a_stall_in_reset`` under the random initial state of
+  seed 61, before any check of the test runs: no verdict on the LEAD change. The Wishbone
+  STALL in reset is changed on the main line (STALL forced by the reset itself), not in the
+  design these two ran on.
+* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
+  back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
+  worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
+  idle count across held starts; within a run of four the deficit stays within 3 and is repaid
+  after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
+  break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
 Not built or not run
 --------------------
