@@ -28,11 +28,15 @@ failures, not counted.
   RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
   specified rules it reports 479 (queue order, slot choice, integration point). The model is
   to follow ``units/sync.rst``.
-* tb_phy_dead_tx, tb_sync_loss_launch: back at LEAD 2 us (the reset value), both stop at 7 ns,
-  in reset, on the Wishbone checker's ``a_stall_in_reset`` under the random initial state of
+* tb_phy_dead_tx, tb_sync_loss_launch, tb_phy_dead_rx: back at LEAD 2 us (the reset value), they
+  stop at 7 ns (6 ns, seed 62, for tb_phy_dead_rx) in reset, on the Wishbone checker's ``a_stall_in_reset`` under the random initial state of
   seed 61, before any check of the test runs: no verdict on the LEAD change. The Wishbone
-  STALL in reset is changed on the main line (STALL forced by the reset itself), not in the
-  design these two ran on.
+  STALL in reset is changed in a later design revision (STALL forced by the reset itself), not
+  in the design these ran on.
+* tb_commit_b: back at LEAD 2 us, on the design with the new PREEMPT cut rule a 1,264-byte BE
+  frame on ch0 is aborted (/E/ or TX_ER) at 1,583,271 ns where the testbench sees no PREEMPT
+  dispatch due ("aborted frame without preemption"). Not diagnosed: the LEAD change or the
+  scheduler's cut rule for a reservation after a PREEMPT frame goes away.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
   back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
   worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit

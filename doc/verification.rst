@@ -291,12 +291,20 @@ failure was not reproduced on the old design (not rerun there). A first run on t
 scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
 by the checker's fix (the fit judged against the guard it was computed from).
 
-Not rerun after these changes: the cases of every other generator changed only in LAUNCH_COMP
-(17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
-(code 16): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
-first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
-tb_sync_loss_launch and tb_tx_rate; of these tb_commit_early passes and tb_tx_rate,
-tb_phy_dead_tx and tb_sync_loss_launch fail (``known_failures.txt``); the rest were not rerun.
+Code 16 now takes LEAD below the rate's pipeline minimum (126, 240, 1,392 ns) or not below the
+cycle length, so the commit cases are back at the LEAD and COMMIT_LEAD they had before the
+longest-frame rule (LEAD 2 us, the reset value; tb_phy_dead_tx COMMIT_LEAD 60 us, its first
+commit 120 us ahead). On the design before the change tb_tx_lead_short passed its commit
+checks (a BE load then overran ch1 at 100M in the accepted set, since changed),
+tb_tx_lead_edge and tb_tx_lead_edge_1g failed (code 16 on ch0, at 1G and 10G, then also on the
+set that should arm), tb_tx_lead_cycle failed (armed at LEAD = cycle length; ``tt_empty`` 8).
+With the change: tb_tx_lead_short, tb_tx_lead_edge, tb_tx_lead_edge_1g, tb_tx_lead_cycle and
+tb_tx_lead_commit pass; tb_tx_rate passes (TT frames of the cycles before each target at the
+active rate); tb_tx_modes passes (24 lower frames cut on ch0, 65 on ch1); tb_tx_ifg_dic fails
+on the gap count (``known_failures.txt``); tb_phy_dead_tx and tb_sync_loss_launch stop in reset
+on ``a_stall_in_reset`` (seed 61), no verdict, as does tb_phy_dead_rx (seed 62); tb_commit,
+tb_commit_early and tb_rx_rate_cable pass; tb_commit_b fails on a ch0 frame aborted without a
+PREEMPT dispatch due (``known_issues.rst``). RESULTS_PENDING
 
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
