@@ -29,10 +29,10 @@ failures, not counted.
   specified rules it reports 479 (queue order, slot choice, integration point). The model is
   to follow ``units/sync.rst``.
 * tb_phy_dead_tx, tb_sync_loss_launch, tb_phy_dead_rx: back at LEAD 2 us (the reset value), they
-  stop at 7 ns (6 ns, seed 62, for tb_phy_dead_rx) in reset, on the Wishbone checker's ``a_stall_in_reset`` under the random initial state of
-  seed 61, before any check of the test runs: no verdict on the LEAD change. The Wishbone
-  STALL in reset is changed in a later design revision (STALL forced by the reset itself), not
-  in the design these ran on.
+  stop in reset (7 ns; 6 ns for tb_phy_dead_rx) on the Wishbone checker's ``a_stall_in_reset``
+  under the random initial state of their seeds (61, 61, 62), before any check of the test
+  runs: no verdict on the LEAD change. STALL in reset is changed in a later design revision
+  (forced by the reset itself), not in the design these ran on.
 * tb_commit_b: back at LEAD 2 us, on the design with the new PREEMPT cut rule a 1,264-byte BE
   frame on ch0 is aborted (/E/ or TX_ER) at 1,583,271 ns where the testbench sees no PREEMPT
   dispatch due ("aborted frame without preemption"). Not diagnosed: the LEAD change or the
