@@ -25,33 +25,21 @@ failures, not counted.
   longer cycle or shorter RC frames. A copy of the case with 40 us cycles, MAX_TX_DELAY 28 us and
   EXPECTED_PIT 30 us, run by hand, had 0 of 44 INs out of schedule (and 9 PCFs behind an RC
   frame, under the case's 10). The counter readback passes (read on a quiet line).
-* tb_tx_rate: with LEAD 125 us, which code 16 needs for its 100 Mbit/s tables, the TT frame at
-  offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
-  cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
-  1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
-* tb_phy_dead_tx: its commits need LEAD 125 us (code 16 at 100 Mbit/s), above its 100 us
-  cycle; the block then sends TT frames that the model, staging at dispatch − LEAD, found empty
-  (unexpected TT frames from 254 us on). The walk stays at most one cycle ahead, so it cannot
-  stage a LEAD past the cycle length; not diagnosed further.
-* tb_sync_loss_launch: with LEAD 13 us (code 16 at 1 Gbit/s, 20 us cycles) the block sends TT
-  frames written between dispatch − 13 us and dispatch − 2 us in the cycle where the model
-  counts them empty: not diagnosed. tb_commit, tb_commit_b, tb_phy_dead_rx, tb_rx_rate_cable and
-  tb_rx_rate_cable0 got LEAD 13 us for the same reason and were not rerun.
-* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
-  2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
-  start, so the deficit is never repaid and the average IFG stays below 12 bytes.
-* tb_tx_modes: "ch1: preemption never cut a lower frame" since the guards take the free-by
-  times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
-  free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
-  on ch1 is not met. Not diagnosed further.
-* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: each writes COMMIT_CYCLE (or
-  IC_DUR and back) 1 µs before the target's start, inside LEAD + 128 ns, and expects the old
-  rule (a move to target + 2, a code 11 failure, a code 13 failure). Under the point of no
-  return the write answers ERR and the swap lands on the first target, so the test reports the
-  ERR answer, the new bank's TT frames two cycles early (or at the cycle the test takes as
-  failed), the next commit's CRC mismatch (its image was written for the other shadow bank) and
-  the port counters that follow. No assertion fires. The cases need writes before
-  ``target − LEAD − 128 ns`` for the moves and failures, plus the refusal itself as a case.
+* tb_phy_dead_tx, tb_sync_loss_launch, tb_phy_dead_rx: back at LEAD 2 us (the reset value), they
+  stop in reset (7 ns; 6 ns for tb_phy_dead_rx) on the Wishbone checker's ``a_stall_in_reset``
+  under the random initial state of their seeds (61, 61, 62), before any check of the test
+  runs: no verdict on the LEAD change. STALL in reset is changed in a later design revision
+  (forced by the reset itself), not in the design these ran on.
+* tb_commit_b: back at LEAD 2 us, on the design with the new PREEMPT cut rule a 1,264-byte BE
+  frame on ch0 is aborted (/E/ or TX_ER) at 1,583,271 ns where the testbench sees no PREEMPT
+  dispatch due ("aborted frame without preemption"). Not diagnosed: the LEAD change or the
+  scheduler's cut rule for a reservation after a PREEMPT frame goes away.
+* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
+  back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
+  worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
+  idle count across held starts; within a run of four the deficit stays within 3 and is repaid
+  after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
+  break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
 Not built or not run
 --------------------
@@ -112,8 +100,11 @@ Not covered by a project test
   every channel of its mask, not after it has ended there: the MAC reports a frame done when its
   last word enters the PHY interface, before the PHY FIFO has drained.
 * Commit code 15: only a RESERVE entry's own free-by word is tested (tb_tx_free_by_check), not
-  the selector rules or the chain bound of other entries. Code 16 is tested on LEAD
-  (tb_tx_lead_short, tb_tx_lead_edge) and on COMMIT_LEAD (tb_tx_lead_commit).
+  the selector rules or the chain bound of other entries. Code 16 is tested one below each
+  rate's minimum (tb_tx_lead_short at 10G, tb_tx_lead_edge_1g at 1G, tb_tx_lead_edge at 100M),
+  at LEAD equal to the cycle length (tb_tx_lead_cycle) and at COMMIT_LEAD = LEAD + 64 ns
+  (tb_tx_lead_commit); a LEAD exactly at a minimum, or 1 ns below the cycle length, is not
+  committed in any test, nor a channel without entries against the cycle or COMMIT_LEAD rule.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
   unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.

@@ -215,8 +215,8 @@ bits     name        meaning
                      armed (or a move still waiting at the point of no return), 12 no cycle
                      origin, 13 IC_DUR or CC_LOG2 changed between COMMIT and the point of no
                      return, 14 no sync (``sync_ok`` low) at the point of no return,
-                     15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD or
-                     COMMIT_LEAD too short for the port rate
+                     15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD below the
+                     rate's minimum or not below the cycle, or COMMIT_LEAD too short
 21:20    ERR_CH      channel of a table error (codes 2-9, 15, 16)
 31:24    ERR_ENTRY   entry index of a table error, low 8 bits
 =======  ==========  =====================================================================

@@ -238,14 +238,21 @@ tb_tx_ifg_dic       bench 10G   24 RESERVE entries 70 ns apart, 69-byte        I
 tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   BAG at a
                                 BAG 2 ms, next frame at 0.15 ms: not before    commit
                                 2 ms (last release + new BAG)
-tb_tx_lead_100m     bench 100M  lead 130 us: a TT frame written 100 us before  lead
-                                its dispatch waits a cycle; commit accepted
-tb_tx_lead_short    bench 10G   lead 20 us: commit moving ch1 to 100M with     lead
-                                entries refused (code 16, ch1); to 1G accepted
-tb_tx_lead_edge     bench 1G    lead 123,600 ns: ch1 to 100M refused (code     lead
-                                14), to 1G accepted
-tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,060 ns, lead 13,000: refused    lead
-                                (code 16, ch0), both commits
+tb_tx_lead_100m     bench 100M  lead 130 us in a 400 us cycle: a TT frame      lead
+                                written 100 us before its dispatch waits a
+                                cycle; commit accepted
+tb_tx_lead_short    bench 10G   lead 125 ns, under every rate's minimum (126,  lead
+                                240, 1,392 ns): entries on ch1 at 10G, 1G,
+                                100M refused (code 16, ch1); no entries
+                                accepted
+tb_tx_lead_edge     bench 1G    lead 1,391 ns: ch1 to 100M refused (code 16),  lead
+                                at 1G accepted
+tb_tx_lead_edge_1g  bench 10G   lead 239 ns: ch1 to 1G refused (code 16), at   lead
+                                10G accepted
+tb_tx_lead_cycle    bench 1G    lead 20 us = IC_DUR 10 us << CC_LOG2 1: a      lead
+                                commit with entries refused (code 16, ch0)
+tb_tx_lead_commit   bench 1G    COMMIT_LEAD 13,064 ns = lead 13,000 + 64:      lead
+                                refused (code 16, ch0), both commits
 ==================  ==========  =============================================  ============
 
 tb_tx_tt_10g and tb_tx_tt_1g now carry maximum-length traffic: 32 RESERVE entries per channel
@@ -290,12 +297,21 @@ failure was not reproduced on the old design (not rerun there). A first run on t
 scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
 by the checker's fix (the fit judged against the guard it was computed from).
 
-Not rerun after these changes: the cases of every other generator changed only in LAUNCH_COMP
-(17, 21, 101 ns); the commit cases with entries at 1G or 100M got LEAD above the longest frame
-(code 16): tb_commit, tb_commit_b, tb_commit_early, tb_phy_dead_tx (COMMIT_LEAD 130 us, its
-first commit 134 us ahead), tb_phy_dead_rx, tb_rx_rate_cable, tb_rx_rate_cable0,
-tb_sync_loss_launch and tb_tx_rate; of these tb_commit_early passes and tb_tx_rate,
-tb_phy_dead_tx and tb_sync_loss_launch fail (``known_failures.txt``); the rest were not rerun.
+Code 16 now takes LEAD below the rate's pipeline minimum (126, 240, 1,392 ns) or not below the
+cycle length, so the commit cases are back at the LEAD and COMMIT_LEAD they had before the
+longest-frame rule (LEAD 2 us, the reset value; tb_phy_dead_tx COMMIT_LEAD 60 us, its first
+commit 120 us ahead). On the design before the change tb_tx_lead_short passed its commit
+checks (a BE load then overran ch1 at 100M in the accepted set, since changed),
+tb_tx_lead_edge and tb_tx_lead_edge_1g failed (code 16 on ch0, at 1G and 10G, then also on the
+set that should arm), tb_tx_lead_cycle failed (armed at LEAD = cycle length; ``tt_empty`` 8).
+With the change: tb_tx_lead_short, tb_tx_lead_edge, tb_tx_lead_edge_1g, tb_tx_lead_cycle and
+tb_tx_lead_commit pass; tb_tx_rate passes (TT frames of the cycles before each target at the
+active rate); tb_tx_modes passes (24 lower frames cut on ch0, 65 on ch1); tb_tx_ifg_dic fails
+on the gap count (``known_failures.txt``); tb_phy_dead_tx and tb_sync_loss_launch stop in reset
+on ``a_stall_in_reset`` (seed 61), no verdict, as does tb_phy_dead_rx (seed 62); tb_commit,
+tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0 and tb_tx_lead_100m (LEAD 130 us in
+the 400 us cycle, commit armed) pass; tb_commit_b fails on a ch0 frame aborted without a
+PREEMPT dispatch due (``known_issues.rst``).
 
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
