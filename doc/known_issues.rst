@@ -28,25 +28,17 @@ failures, not counted.
   RTL the bench ran to 6 errors, all on the whole-cycle window after an async clique; with the
   specified rules it reports 479 (queue order, slot choice, integration point). The model is
   to follow ``units/sync.rst``.
-* tb_tx_rate: with LEAD 125 us, which code 16 needs for its 100 Mbit/s tables, the TT frame at
-  offset 100 us of the cycle before each rate-changing commit's target (staged 25 us before that
-  cycle starts, while the commit is armed) leaves at the armed bank's rate: 903.5, 1,303.5 and
-  1,703.5 us, each then missing at the configured rate. With the former LEAD of 2 us it passed.
-* tb_phy_dead_tx: its commits need LEAD 125 us (code 16 at 100 Mbit/s), above its 100 us
-  cycle; the block then sends TT frames that the model, staging at dispatch − LEAD, found empty
-  (unexpected TT frames from 254 us on). The walk stays at most one cycle ahead, so it cannot
-  stage a LEAD past the cycle length; not diagnosed further.
-* tb_sync_loss_launch: with LEAD 13 us (code 16 at 1 Gbit/s, 20 us cycles) the block sends TT
-  frames written between dispatch − 13 us and dispatch − 2 us in the cycle where the model
-  counts them empty: not diagnosed. tb_commit, tb_commit_b, tb_phy_dead_rx, tb_rx_rate_cable and
-  tb_rx_rate_cable0 got LEAD 13 us for the same reason and were not rerun.
+* tb_phy_dead_tx, tb_sync_loss_launch (seed 61), tb_tx_resv_hole (61), tb_tx_resv_mix_10g
+  (62): stop at 6 to 7 ns on ``a_stall_in_reset`` (``km_host_wb_chk``) since the scheduler
+  change moved the random initial state (the same seeds with a zero initial state run on).
+  Likely cause: where the synchronized Wishbone reset starts low it has no falling edge, so
+  ``out_of_reset_q`` keeps a random 1 until the first clock edge and STALL is low at the first
+  sample. Not a scheduler fault; ``km_host_wb`` or its check is to handle a reset that is low
+  from time 0. tb_phy_dead_tx and tb_sync_loss_launch, with their LEAD back, are therefore not
+  shown passing.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
   2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
   start, so the deficit is never repaid and the average IFG stays below 12 bytes.
-* tb_tx_modes: "ch1: preemption never cut a lower frame" since the guards take the free-by
-  times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
-  free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
-  on ch1 is not met. Not diagnosed further.
 
 Not built or not run
 --------------------
@@ -104,10 +96,14 @@ Not covered by a project test
   last word enters the PHY interface, before the PHY FIFO has drained.
 * Commit code 15: only a RESERVE entry's own free-by word is tested (tb_tx_free_by_check), not
   the selector rules or the chain bound of other entries. Code 16 is tested on LEAD
-  (tb_tx_lead_short, tb_tx_lead_edge) and on COMMIT_LEAD (tb_tx_lead_commit).
+  (tb_tx_lead_short, tb_tx_lead_edge, tb_tx_lead_edge_1g, tb_tx_lead_cycle) and on
+  COMMIT_LEAD (tb_tx_lead_commit).
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
-  unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
+  unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it. A
+  frame staged from the armed bank and sent after the swap while the next commit is armed goes
+  at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
+  the suite.
 
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
@@ -158,6 +154,12 @@ Weaknesses
   pad makes every guard up to 8 byte times conservative; the abort lead assumes the buffer
   reader's one beat per cycle.
 * ``km_tt_sched``: an abort targets only the last lower frame started.
+* ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
+  (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
+  case.
+* Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
+  PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
+  late on a long MAC-to-pin path.
 * ``km_tt_sched``: a PCF that waits for the line launches at the projected line end, so the wait
   in its transparent clock includes the projection's margins (FIFO fill, path latency, 48 ns,
   lane pad, abort tail): up to 0.12 µs after the real line end at 10 Gbit/s, 0.66 µs at
