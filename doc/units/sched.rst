@@ -245,7 +245,8 @@ Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at t
 ``meta.hold`` set for TT. A TT frame takes the rate of its entry's bank (kept in the held
 entry) for its tag, launch adapter, line time and margin: while that bank is armed its rate
 (``host_sch_rate_next_i``), so it waits on the new adapter while the old one drains [T7]; once
-that bank is active, the active rate, also when the next commit has armed in between. PCF meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
+that bank is active, the active rate, also when the next commit has armed in between. PCF
+meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
 ``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
