@@ -30,12 +30,12 @@ failures, not counted.
   to follow ``units/sync.rst``.
 * tb_phy_dead_tx, tb_sync_loss_launch (seed 61), tb_tx_resv_hole (61), tb_tx_resv_mix_10g
   (62): stop at 6 to 7 ns on ``a_stall_in_reset`` (``km_host_wb_chk``) since the scheduler
-  change moved the random initial state (the same seeds with a zero initial state run on).
-  Likely cause: where the synchronized Wishbone reset starts low it has no falling edge, so
-  ``out_of_reset_q`` keeps a random 1 until the first clock edge and STALL is low at the first
-  sample. Not a scheduler fault; ``km_host_wb`` or its check is to handle a reset that is low
-  from time 0. tb_phy_dead_tx and tb_sync_loss_launch, with their LEAD back, are therefore not
-  shown passing.
+  change moved the random initial state. Run by hand with a zero initial state
+  (``+verilator+rand+reset+0``), same stimulus seeds, tb_phy_dead_tx (LEAD back to 2 us) and
+  tb_tx_resv_hole pass. Likely cause: where the synchronized Wishbone reset starts low it has
+  no falling edge, so ``out_of_reset_q`` keeps a random 1 until the first clock edge and STALL
+  is low at the first sample. Not a scheduler fault; ``km_host_wb`` or its check is to handle a
+  reset that is low from time 0.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave with 11-byte gaps, all
   2,300 of them (mean 11.0 bytes): ``km_tx_mac`` resets the deficit idle count at every lane-0
   start, so the deficit is never repaid and the average IFG stays below 12 bytes.
