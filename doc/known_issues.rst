@@ -107,7 +107,10 @@ Not covered by a project test
   committed in any test, nor a channel without entries against the cycle or COMMIT_LEAD rule.
 * A TT frame staged from the armed bank at a rate-changing commit goes at the new bank's rate:
   checked at the top level (tb_phy_dead_tx) and by the scheduler's checker (``a_tt_rate``); the
-  unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it.
+  unit bench unit_tt_sched gives the active rate as the next rate, so it does not check it. A
+  frame staged from the armed bank and sent after the swap while the next commit is armed goes
+  at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
+  the suite.
 
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
@@ -167,6 +170,12 @@ Weaknesses
   pad makes every guard up to 8 byte times conservative; the abort lead assumes the buffer
   reader's one beat per cycle.
 * ``km_tt_sched``: an abort targets only the last lower frame started.
+* ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
+  (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
+  case.
+* Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
+  PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
+  late on a long MAC-to-pin path.
 * ``km_tt_sched``: a PCF that waits for the line launches at the projected line end, so the wait
   in its transparent clock includes the projection's margins (FIFO fill, path latency, 48 ns,
   lane pad, abort tail): up to 0.12 µs after the real line end at 10 Gbit/s, 0.66 µs at
