@@ -1,7 +1,7 @@
 // Properties of km_sch_held, shared by the SymbiYosys proof and the Verilator random run.
 // Written from the scheduler spec: sorted by dispatch time, TT first on equal times, count within
-// capacity, no entry lost or duplicated, earliest TT guard per kind and the PCF entries one cycle
-// behind the list (PCFs guard nothing).
+// capacity, no entry lost or duplicated; one cycle behind the list the earliest RESERVE and PREEMPT
+// free-by times and the earliest dispatch over the held TT entries, and the PCF entries.
 module km_sch_held_fv
   import km_pkg::*;
   import km_sch_pkg::*;
@@ -11,7 +11,7 @@ module km_sch_held_fv
 ) (
     input logic clk,
     input logic rst_n,
-    input tcmp_t win_base,  // all dispatch times lie in [win_base, win_base + half range)
+    input tcmp_t win_base,  // dispatch and free-by times lie in [win_base, win_base + half range)
     input held_t watch,  // any fixed entry value: its copies are counted
     input logic ins_vld_i,
     input held_t ins_i,
@@ -46,12 +46,42 @@ module km_sch_held_fv
     return (offset(a.t) < offset(b.t)) || ((a.t == b.t) && (!a.is_pcf || b.is_pcf));
   endfunction
 
+  // Every TT entry carries the free-by time of the next RESERVE and of the next PREEMPT entry,
+  // whatever its own mode; a PCF slot is no dispatch entry and carries none.
   function automatic logic res_guard(held_t a);
-    return !a.is_pcf && (a.mode == KM_TTM_RESERVE);
+    return !a.is_pcf && a.res.vld;
   endfunction
 
   function automatic logic pre_guard(held_t a);
-    return !a.is_pcf && (a.mode == KM_TTM_PREEMPT);
+    return !a.is_pcf && a.pre.vld;
+  endfunction
+
+  // Free-by times rise along a table (sched spec): of two TT entries, the one staged first (the
+  // earlier dispatch, or the same dispatch staged before) has the earlier or equal free-by time.
+  // Only entries that both carry the kind are ordered: a table without it may precede a commit.
+  function automatic logic res_rises(held_t first, held_t later);
+    return !res_guard(first) || !res_guard(later) || (offset(first.res.t) <= offset(later.res.t));
+  endfunction
+
+  function automatic logic pre_rises(held_t first, held_t later);
+    return !pre_guard(first) || !pre_guard(later) || (offset(first.pre.t) <= offset(later.pre.t));
+  endfunction
+
+  // the insert keeps free-by times rising against every held entry
+  function automatic logic ins_rises(held_t ins, held_t [HELD_N-1:0] ent, logic [HELD_N-1:0] vld);
+    for (int i = 0; i < HELD_N; i++) begin
+      if (vld[i] && (offset(ent[i].t) <= offset(ins.t))) begin
+        if (!res_rises(ent[i], ins) || !pre_rises(ent[i], ins)) return 1'b0;
+      end else if (vld[i]) begin
+        if (!res_rises(ins, ent[i]) || !pre_rises(ins, ent[i])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic times_in_window(held_t a);
+    return (offset(a.t) < HALF_RANGE) && (!res_guard(a) || (offset(a.res.t) < HALF_RANGE))
+        && (!pre_guard(a) || (offset(a.pre.t) < HALF_RANGE));
   endfunction
 
   function automatic logic [HELD_N-1:0][TCMP_W-1:0] expand(logic [HELD_N-1:0] v);
@@ -74,6 +104,7 @@ module km_sch_held_fv
   logic               head_first;
   logic               compact;
   logic               in_window;
+  logic               rising;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,24 +123,34 @@ module km_sch_held_fv
     head_first = 1'b1;
     compact = 1'b1;
     in_window = 1'b1;
+    rising = 1'b1;
     for (int i = 0; i < HELD_N; i++) begin
+      for (int j = i + 1; j < HELD_N; j++) begin
+        if (vld_q[i] && vld_q[j] && (!res_rises(ent_q[i], ent_q[j])
+            || !pre_rises(ent_q[i], ent_q[j]))) rising = 1'b0;
+      end
       if (vld_q[i] && (ent_q[i] == watch)) watch_held = watch_held + 1'b1;
       if (vld_q[i] && !not_after(head_o, ent_q[i])) head_first = 1'b0;
       if (vld_q[i] != (i < int'(cnt_o))) compact = 1'b0;
-      if (vld_q[i] && (offset(ent_q[i].t) >= HALF_RANGE)) in_window = 1'b0;
+      if (vld_q[i] && !times_in_window(ent_q[i])) in_window = 1'b0;
       if (i + 1 < HELD_N) begin
         if (vld_q[(i+1)%HELD_N] && !not_after(ent_q[i], ent_q[(i+1)%HELD_N])) sorted = 1'b0;
       end
     end
   end
 
-  // Earliest entry of each guard kind in this cycle's list; the outputs show it a cycle later.
+  // Earliest free-by time of each kind and earliest TT dispatch in this cycle's list; the outputs
+  // show them a cycle later.
   logic  res_vld;
   logic  pre_vld;
   logic  all_vld;
   tcmp_t res_t;
   tcmp_t pre_t;
   tcmp_t all_t;
+  guard_t first_res;  // free-by times of the earliest TT entry
+  guard_t first_pre;
+  logic res_not_first;  // the earliest TT entry carries no such time, a later one does (covered)
+  logic pre_not_first;
 
   always_comb begin
     res_vld = 1'b0;
@@ -118,22 +159,30 @@ module km_sch_held_fv
     res_t   = '0;
     pre_t   = '0;
     all_t   = '0;
+    first_res = '0;
+    first_pre = '0;
     for (int i = 0; i < HELD_N; i++) begin
       tcmp_t t_off;
       t_off = offset(ent_q[i].t);
-      if (vld_q[i] && res_guard(ent_q[i]) && (!res_vld || (t_off < offset(res_t)))) begin
+      if (vld_q[i] && res_guard(ent_q[i])
+          && (!res_vld || (offset(ent_q[i].res.t) < offset(res_t)))) begin
         res_vld = 1'b1;
-        res_t   = ent_q[i].t;
+        res_t   = ent_q[i].res.t;
       end
-      if (vld_q[i] && pre_guard(ent_q[i]) && (!pre_vld || (t_off < offset(pre_t)))) begin
+      if (vld_q[i] && pre_guard(ent_q[i])
+          && (!pre_vld || (offset(ent_q[i].pre.t) < offset(pre_t)))) begin
         pre_vld = 1'b1;
-        pre_t   = ent_q[i].t;
+        pre_t   = ent_q[i].pre.t;
       end
       if (vld_q[i] && !ent_q[i].is_pcf && (!all_vld || (t_off < offset(all_t)))) begin
-        all_vld = 1'b1;
-        all_t   = ent_q[i].t;
+        all_vld   = 1'b1;
+        all_t     = ent_q[i].t;
+        first_res = ent_q[i].res;
+        first_pre = ent_q[i].pre;
       end
     end
+    res_not_first = res_vld && (!first_res.vld || (first_res.t != res_t));
+    pre_not_first = pre_vld && (!first_pre.vld || (first_pre.t != pre_t));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,7 +212,10 @@ module km_sch_held_fv
   // ---------------------------------------------------------------- environment
   // The scheduler keeps room for every insert and pops only a held head (sched spec, staging).
   m_window :
-  assume property (@(posedge clk) disable iff (!rst_n) !ins_vld_i || offset(ins_i.t) < HALF_RANGE);
+  assume property (@(posedge clk) disable iff (!rst_n) !ins_vld_i || times_in_window(ins_i));
+  m_rise :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !ins_vld_i || ins_rises(ins_i, ent_q, vld_q));
   m_room :
   assume property (@(posedge clk) disable iff (!rst_n)
       !ins_vld_i || (int'(cnt_o) < HELD_N) || pop_i);
@@ -202,11 +254,14 @@ module km_sch_held_fv
       exp_pcf_vld_q
   ))));
 
-  // Induction lemmas: the valid slots are exactly the first cnt_o, and hold inserted times only.
+  // Induction lemmas: the valid slots are exactly the first cnt_o, and hold inserted times only
+  // (dispatch and free-by).
   l_compact :
   assert property (@(posedge clk) disable iff (!rst_n) compact);
   l_window :
   assert property (@(posedge clk) disable iff (!rst_n) in_window);
+  l_rising :  // in list order, so a tie of two TT entries keeps the order they were staged in
+  assert property (@(posedge clk) disable iff (!rst_n) rising);
 
   // ---------------------------------------------------------------- covers
   c_full :
@@ -216,6 +271,18 @@ module km_sch_held_fv
       && (ent_q[0].t == ins_i.t));
   c_ins_pop_full :
   cover property (@(posedge clk) rst_n && ins_vld_i && pop_i && (int'(cnt_o) == HELD_N));
+  c_res_not_first :
+  cover property (@(posedge clk) rst_n && res_not_first);
+  c_pre_not_first :
+  cover property (@(posedge clk) rst_n && pre_not_first);
+  c_pcf_free_by_first :  // a PCF slot's free-by fields, ignored, earlier than every guard
+  cover property (@(posedge clk) rst_n && vld_q[0] && ent_q[0].is_pcf && ent_q[0].res.vld
+      && ent_q[0].pre.vld && (!res_vld || (offset(ent_q[0].res.t) < offset(res_t)))
+      && (!pre_vld || (offset(ent_q[0].pre.t) < offset(pre_t))) && (offset(
+      ent_q[0].res.t
+  ) < HALF_RANGE) && (offset(
+      ent_q[0].pre.t
+  ) < HALF_RANGE));
   c_watch_twice :
   cover property (@(posedge clk) rst_n && (watch_held == CNT_W'(2)));
 

@@ -7,7 +7,7 @@ prove_rest
 cover
 
 [options]
-timeout 240
+timeout 900
 prove_order: mode prove
 prove_order: depth 2
 prove_rest: mode prove
@@ -22,7 +22,7 @@ smtbmc bitwuzla
 read_slang -D FORMAL km_cfg_pkg_bench.sv km_pkg.sv km_sch_pkg.sv km_sch_held.sv km_sch_held_fv.sv km_sch_held_fv_top.sv --top km_sch_held_fv_top
 prep -top km_sch_held_fv_top
 prove_order: chformal -assert -remove c:u_fv.a_count c:u_fv.a_head_vld c:u_fv.a_head_first c:u_fv.a_no_loss_no_dup c:u_fv.a_guard_* c:u_fv.a_pcf_list
-prove_rest: chformal -assert -assert2assume c:u_fv.a_sorted c:u_fv.a_capacity c:u_fv.l_compact c:u_fv.l_window
+prove_rest: chformal -assert -assert2assume c:u_fv.a_sorted c:u_fv.a_capacity c:u_fv.l_compact c:u_fv.l_window c:u_fv.l_rising
 
 [files]
 rtl/cfg/km_cfg_pkg_bench.sv

@@ -1,5 +1,6 @@
 // Random run of km_sch_held with the formal properties as concurrent SVA: bursts of inserts
-// with tied dispatch times, pops, the watched entry inserted again and again, resets mid-run.
+// with tied dispatch times, free-by times in and out of list order, pops, the watched entry inserted
+// again and again, resets mid-run.
 `timescale 1ns / 1ps
 module tb_sch_held_sva;
   import km_pkg::*;
@@ -36,6 +37,8 @@ module tb_sch_held_sva;
   longint                   full_cycles = 0;
   longint                   watch_inserts = 0;
   longint                   resets = 0;
+  longint                   res_not_first = 0;  // cycles a later entry holds the RESERVE guard
+  longint                   pre_not_first = 0;
   int unsigned              pop_pct = 40;  // percent of cycles a held head leaves, per epoch
 
   always #1 clk = ~clk;
@@ -101,14 +104,61 @@ module tb_sch_held_sva;
     return win_base + offset;
   endfunction
 
+  // A free-by time: the entry's own dispatch, a little after it, or anywhere in the window (also
+  // before the dispatch, so that a later entry may hold the earliest one).
+  function automatic tcmp_t random_free_by(tcmp_t t);
+    tcmp_t after;
+    after = t + tcmp_t'($urandom % 200);
+    case ($urandom % 4)
+      0: return t;
+      1: return (after - win_base < HALF_RANGE) ? after : t;
+      default: return random_time();
+    endcase
+  endfunction
+
   function automatic held_t random_entry();
     held_t e;
-    e   = held_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
-    e.t = random_time();
+    e       = held_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    e.t     = random_time();
+    e.res.vld = ($urandom % 4) != 0;  // the random fill above may not reach the top fields
+    e.pre.vld = ($urandom % 4) != 0;
+    e.res.t = random_free_by(e.t);
+    e.pre.t = random_free_by(e.t);
     return e;
   endfunction
 
-  // Drive between edges: insert only with room (or with a pop), pop only a held head.
+  function automatic tcmp_t clamp(tcmp_t t, tcmp_t lo, tcmp_t hi);
+    if (t - win_base < lo) return win_base + lo;
+    if (t - win_base > hi) return win_base + hi;
+    return t;
+  endfunction
+
+  // Free-by times rise along a table: clamp the entry's between those of the held TT entries
+  // staged before it (at or before its dispatch) and after it.
+  function automatic held_t fit_free_by(held_t e);
+    tcmp_t res_lo = '0, res_hi = HALF_RANGE - 1'b1, pre_lo = '0, pre_hi = HALF_RANGE - 1'b1;
+    if (e.is_pcf) return e;
+    for (int i = 0; i < HELD_N; i++) begin
+      held_t h;
+      logic staged_first;  // h leaves before e
+      h = u_dut.ent_q[i];
+      staged_first = (h.t - win_base) <= (e.t - win_base);
+      if (u_dut.vld_q[i] && !h.is_pcf && h.res.vld) begin
+        if (staged_first && (h.res.t - win_base > res_lo)) res_lo = h.res.t - win_base;
+        if (!staged_first && (h.res.t - win_base < res_hi)) res_hi = h.res.t - win_base;
+      end
+      if (u_dut.vld_q[i] && !h.is_pcf && h.pre.vld) begin
+        if (staged_first && (h.pre.t - win_base > pre_lo)) pre_lo = h.pre.t - win_base;
+        if (!staged_first && (h.pre.t - win_base < pre_hi)) pre_hi = h.pre.t - win_base;
+      end
+    end
+    if (e.res.vld) e.res.t = clamp(e.res.t, res_lo, res_hi);
+    if (e.pre.vld) e.pre.t = clamp(e.pre.t, pre_lo, pre_hi);
+    return e;
+  endfunction
+
+  // Drive between edges: insert only with room (or with a pop), pop only a held head, free-by
+  // times rising.
   always @(negedge clk) begin
     logic pop;
     cycles++;
@@ -119,7 +169,8 @@ module tb_sch_held_sva;
       pop = head_vld_o && (($urandom % 100) < pop_pct);
       pop_i <= pop;
       ins_vld_i <= (($urandom % 100) < 55) && ((int'(cnt_o) < HELD_N) || pop);
-      ins_i <= ($urandom % 8 == 0) ? watch : random_entry();
+      ins_i <= ($urandom % 8 == 0 && fit_free_by(watch) == watch) ? watch
+          : fit_free_by(random_entry());
     end
   end
 
@@ -129,6 +180,8 @@ module tb_sch_held_sva;
       if (ins_vld_i && (ins_i == watch)) watch_inserts++;
       if (pop_i) pops++;
       if (int'(cnt_o) == HELD_N) full_cycles++;
+      if (u_fv.res_not_first) res_not_first++;
+      if (u_fv.pre_not_first) pre_not_first++;
     end
     if (cycles > WATCHDOG_CYCLES) begin
       $display("TEST FAILED: watchdog");
@@ -141,6 +194,8 @@ module tb_sch_held_sva;
     win_base = tcmp_t'({$urandom, $urandom});
     watch = random_entry();
     watch.t = win_base + tcmp_t'($urandom % 4);
+    watch.res.t = random_free_by(watch.t);
+    watch.pre.t = random_free_by(watch.t);
     pop_pct = 15 + $urandom % 70;
   endtask
 
@@ -166,7 +221,10 @@ module tb_sch_held_sva;
     end
     $display("inserts %0d (watched entry %0d), pops %0d, cycles full %0d, resets %0d", inserts,
              watch_inserts, pops, full_cycles, resets);
-    if (full_cycles == 0 || watch_inserts == 0 || resets == 0) begin
+    $display("cycles the guard comes from a later TT entry: RESERVE %0d, PREEMPT %0d",
+             res_not_first, pre_not_first);
+    if (full_cycles == 0 || watch_inserts == 0 || resets == 0 || res_not_first == 0 ||
+        pre_not_first == 0) begin
       $display("TEST FAILED: a cover point was not hit");
     end else begin
       $display("TEST PASSED");
