@@ -205,6 +205,15 @@ Weaknesses
   the testbench's: network frames reached the receive pins 5-14 ns after the model's arrival
   time (PHY clock edge, lane, the frame before) with nothing in their transparent clock. The
   testbench now adds that lag to the tc.
+* Held-list guards (formal_sch_held, formal_sva_sch_held): ``units/sched.rst`` has free-by
+  times rise along a table and takes the earliest TT entry not yet sent as the tightest; the
+  proof assumes that they rise in staging order between held entries that both carry the kind
+  (``m_rise``), and the design keeps the first such entry's. Left open by the specification:
+  at a commit the list may hold entries of both banks, whose free-by times need not rise across
+  the boundary (the old bank's last entries chain to its own next cycle), and the proof does
+  not cover that; the order of two TT entries with the same dispatch time (taken as staging
+  order); the free-by fields of a PCF slot (ignored); the guards' latency (one cycle, the
+  block's interface; the specification gives only the settle count).
 * formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
   decides); with counts drawn at random the run trips its own environment assumption
   ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The

@@ -59,12 +59,28 @@ module km_sch_held_fv
   // Free-by times rise along a table (sched spec): of two TT entries, the one staged first (the
   // earlier dispatch, or the same dispatch staged before) has the earlier or equal free-by time.
   // Only entries that both carry the kind are ordered: a table without it may precede a commit.
+  // Free-by times are compared on their difference: inside the window (l_window, m_window) its
+  // sign orders them as the offsets do, and the solver needs one subtraction, not three.
+  function automatic logic no_later(tcmp_t a, tcmp_t b);
+    tcmp_t diff;
+    diff = b - a;
+    return !diff[TCMP_W-1];
+  endfunction
+
+  function automatic logic res_le(held_t a, held_t b);
+    return no_later(a.res.t, b.res.t);
+  endfunction
+
+  function automatic logic pre_le(held_t a, held_t b);
+    return no_later(a.pre.t, b.pre.t);
+  endfunction
+
   function automatic logic res_rises(held_t first, held_t later);
-    return !res_guard(first) || !res_guard(later) || (offset(first.res.t) <= offset(later.res.t));
+    return !res_guard(first) || !res_guard(later) || res_le(first, later);
   endfunction
 
   function automatic logic pre_rises(held_t first, held_t later);
-    return !pre_guard(first) || !pre_guard(later) || (offset(first.pre.t) <= offset(later.pre.t));
+    return !pre_guard(first) || !pre_guard(later) || pre_le(first, later);
   endfunction
 
   // the insert keeps free-by times rising against every held entry
@@ -163,14 +179,26 @@ module km_sch_held_fv
     first_pre = '0;
     for (int i = 0; i < HELD_N; i++) begin
       tcmp_t t_off;
-      t_off = offset(ent_q[i].t);
-      if (vld_q[i] && res_guard(ent_q[i])
-          && (!res_vld || (offset(ent_q[i].res.t) < offset(res_t)))) begin
+      logic  res_min;  // no other entry has an earlier free-by time, none before it the same
+      logic  pre_min;
+      t_off   = offset(ent_q[i].t);
+      res_min = vld_q[i] && res_guard(ent_q[i]);
+      pre_min = vld_q[i] && pre_guard(ent_q[i]);
+      for (int j = 0; j < HELD_N; j++) begin
+        if (vld_q[j] && res_guard(ent_q[j]) && (j > i) && !res_le(ent_q[i], ent_q[j]))
+          res_min = 1'b0;
+        if (vld_q[j] && res_guard(ent_q[j]) && (j < i) && res_le(ent_q[j], ent_q[i]))
+          res_min = 1'b0;
+        if (vld_q[j] && pre_guard(ent_q[j]) && (j > i) && !pre_le(ent_q[i], ent_q[j]))
+          pre_min = 1'b0;
+        if (vld_q[j] && pre_guard(ent_q[j]) && (j < i) && pre_le(ent_q[j], ent_q[i]))
+          pre_min = 1'b0;
+      end
+      if (res_min) begin
         res_vld = 1'b1;
         res_t   = ent_q[i].res.t;
       end
-      if (vld_q[i] && pre_guard(ent_q[i])
-          && (!pre_vld || (offset(ent_q[i].pre.t) < offset(pre_t)))) begin
+      if (pre_min) begin
         pre_vld = 1'b1;
         pre_t   = ent_q[i].pre.t;
       end
