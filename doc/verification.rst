@@ -791,6 +791,17 @@ Not yet covered
 * Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
   tests take about 6 minutes with three in parallel on 8 cores.
 
+Held-list proof after the free-by guards
+----------------------------------------
+
+``dv/formal/sch_held`` checks the guards as the earliest RESERVE and PREEMPT free-by time over
+the held TT entries (``units/sched.rst``), with free-by times rising along a table as an
+environment assumption. formal_sva_sch_held failed before the change (a_guard_pre at 17 ns,
+seed 11) and passes after it (seed 11, guards from a later TT entry in about 11,000 cycles of
+each kind); a scratch copy of the held list that keeps the last entry's free-by time instead
+trips a_guard_res at 51 ns. SymbiYosys: see ``known_issues.rst``. The async_fifo and sync_perm
+tasks were not run again.
+
 Interpretations
 ---------------
 
