@@ -48,12 +48,12 @@ failures, not counted.
   free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
   on ch1 is not met. Not diagnosed further.
 
-* formal_sch_held (``make formal``, not in ``make test``): with the free-by guards the cover
-  task passes (7 s) and ``prove_rest`` passed (242 s) with the rising free-by lemma assumed, but
-  no proof of that lemma finished: ``prove_order`` with it ran 11 minutes undecided (base case
-  pass), and the split that proves it in ``prove_rest`` had not finished when work stopped. An
-  undecided proof is a failure. formal_sva_sch_held, the same properties on a random run,
-  passes.
+* formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
+  in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
+  case pass) and was stopped with the work; an undecided proof is a failure. ``prove_rest``
+  (guards, rising free-by lemma, count, head, no loss or duplication, with the list shape
+  assumed) passes in 242 s of solver time and the cover task in 7 s; formal_sva_sch_held, the
+  same properties on a random run, passes.
 
 Not built or not run
 --------------------
