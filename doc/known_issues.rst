@@ -41,6 +41,13 @@ failures, not counted.
   after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
   break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
+* formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
+  in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
+  case pass) and was stopped with the work; an undecided proof is a failure. ``prove_rest``
+  (guards, rising free-by lemma, count, head, no loss or duplication, with the list shape
+  assumed) passes in 242 s of solver time and the cover task in 7 s; formal_sva_sch_held, the
+  same properties on a random run, passes.
+
 Not built or not run
 --------------------
 
@@ -234,6 +241,15 @@ Weaknesses
   over a running CAO (LISTEN's timeout, CS and CA and CA_WAIT's listen_timeout and CA are), and an SM
   restart through CS/CA under random traffic (its own membership has every bit set so its echo
   keeps the queue entry and random rounds cause no SM clique).
+* Held-list guards (formal_sch_held, formal_sva_sch_held): ``units/sched.rst`` has free-by
+  times rise along a table and takes the earliest TT entry not yet sent as the tightest; the
+  proof assumes that they rise in staging order between held entries that both carry the kind
+  (``m_rise``), and the design keeps the first such entry's. Left open by the specification:
+  at a commit the list may hold entries of both banks, whose free-by times need not rise across
+  the boundary (the old bank's last entries chain to its own next cycle), and the proof does
+  not cover that; the order of two TT entries with the same dispatch time (taken as staging
+  order); the free-by fields of a PCF slot (ignored); the guards' latency (one cycle, the
+  block's interface; the specification gives only the settle count).
 * formal_sva_sync_perm: its random stimulus keeps every membership count equal (priority
   decides); with counts drawn at random the run trips its own environment assumption
   ``m_ahead`` (an offer accepted too close to its point), not a property of the queue. The
