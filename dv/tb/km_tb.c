@@ -85,6 +85,12 @@ void tb_wb_write(uint32_t addr, uint32_t data) {
   km_tb_wb_push(1, (int)addr, (int)data, wb_alloc_tag(TB_RD_IGNORE, (int)addr, 1));
 }
 
+/* a write the block must refuse with ERR; an ACK is an error */
+void tb_wb_write_expect_err(uint32_t addr, uint32_t data) {
+  tb.wb_out++;
+  km_tb_wb_push(1, (int)addr, (int)data, wb_alloc_tag(TB_WR_EXPECT_ERR, (int)addr, 1));
+}
+
 void tb_wb_read(uint32_t addr, int kind, int a, int b) {
   tb.wb_out++;
   km_tb_wb_push(0, (int)addr, 0, wb_alloc_tag(kind, a, b));
@@ -96,6 +102,11 @@ void km_tb_wb_done(int tag, int data, int err) {
   if (err == 2) return;  // lost in a reset of the block
   if (t->kind == TB_RD_IGNORE) {
     if (err && t->b) tb_error("WB write to 0x%05x answered ERR", (unsigned)t->a);
+    return;
+  }
+  if (t->kind == TB_WR_EXPECT_ERR) {
+    if (!err) tb_error("WB write to 0x%05x answered ACK, expected ERR", (unsigned)t->a);
+    else printf("tb: WB write to 0x%05x answered ERR as expected\n", (unsigned)t->a);
     return;
   }
   if (t->kind == TB_RD_EARLY) {

@@ -48,7 +48,7 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY, TB_RD_SYNC };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY, TB_RD_SYNC, TB_WR_EXPECT_ERR };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -74,6 +74,8 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int status_bad;                   /* COMMIT_STATUS or RATE_ACTIVE not as expected */
   uint64_t move_rel;                /* move: COMMIT_CYCLE rewritten at t0 + this while armed */
   int move_cycle_rel, moved;
+  int frozen;                       /* move_rel is past the point of no return: writes answer ERR */
+  uint32_t frozen_ic_dur;           /* frozen: IC_DUR written (refused) after COMMIT_CYCLE */
   int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
   int bad_next;                     /* the image's RESERVE free-by word of err_ch/err_entry is off */
 } tb_commit_t;
@@ -276,6 +278,7 @@ void tb_program(void);              /* queue every register and table write, blo
 void tb_enable(void);
 void tb_readback(void);
 void tb_wb_write(uint32_t addr, uint32_t data);
+void tb_wb_write_expect_err(uint32_t addr, uint32_t data);
 void tb_wb_read(uint32_t addr, int kind, int a, int b);
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err);
 void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof_dut, int err);

@@ -203,7 +203,15 @@ int tb_load_case(const char *path) {
       unsigned long long check_rel = 0;
       if (!strcmp(d, "movefail")) m->kind = TB_COMMIT_MOVEFAIL;
       if (!strcmp(d, "cclen")) m->kind = TB_COMMIT_CC_LEN;  // 'cclen <t> <ic_dur>'
-      if (!strcmp(d, "move") || !strcmp(d, "movefail") || !strcmp(d, "cclen")) {
+      if (!strcmp(d, "frozen")) {
+        // 'frozen <t> <cycle> <ic_dur>': after the point of no return both writes answer ERR
+        // and change nothing: an ordinary commit for the model
+        m->frozen = 1;
+        if (sscanf(line, "%*s %*s %*s %*s %*s %llu %d %u", &check_rel, &m->move_cycle_rel,
+                   &m->frozen_ic_dur) != 3)
+          tb_error("case line %d: commit frozen needs a time, a cycle and an IC_DUR", lineno);
+        m->move_rel = check_rel;
+      } else if (!strcmp(d, "move") || !strcmp(d, "movefail") || !strcmp(d, "cclen")) {
         // 'move <t> <cycle>': COMMIT_CYCLE rewritten while armed (movefail: too near)
         if (sscanf(line, "%*s %*s %*s %*s %*s %llu %d", &check_rel, &m->move_cycle_rel) != 2)
           tb_error("case line %d: commit move needs a time and a cycle", lineno);

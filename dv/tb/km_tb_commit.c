@@ -157,6 +157,15 @@ void tb_commit_poll(void) {
       // a later target that passes the re-check: the model's pending swap moves with it; a
       // near one fails it and nothing switches. Either way what settled early is undone.
       m->moved = 1;
+      if (m->frozen) {  // refused: the model's swap stays on the target
+        tb_wb_write_expect_err(KM_COMMIT_CYCLE,
+                               (uint32_t)(kmm_cc_index(&tb.es, tb.t0) + m->move_cycle_rel));
+        tb_wb_write_expect_err(KM_IC_DUR, m->frozen_ic_dur);
+        tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 2);
+        printf("tb: commit %d: COMMIT_CYCLE and IC_DUR written past the point of no return at "
+               "%.0f ns\n", i, tb.now_dut);
+        continue;
+      }
       if (m->kind == TB_COMMIT_CC_LEN) {  // another length for a few cycles, then back
         tb_wb_write(KM_IC_DUR, (uint32_t)m->move_cycle_rel);
         tb_wb_write(KM_IC_DUR, tb.cfg.ic_dur);
@@ -208,6 +217,17 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   uint32_t code = (data & KM_COMMIT_STATUS_CODE_MASK) >> KM_COMMIT_STATUS_CODE_SHIFT;
   int active = (data & KM_COMMIT_STATUS_ACTIVE) != 0;
   int busy = (data & (KM_COMMIT_STATUS_ARMED | KM_COMMIT_STATUS_LOCKED)) != 0;
+  if (t->b == 2) {  // read after the refused writes: still armed, frozen, not failed
+    printf("tb: commit %d: COMMIT_STATUS 0x%08x after the refused writes\n", t->a, data);
+    if ((data & KM_COMMIT_STATUS_FAILED) || !(data & KM_COMMIT_STATUS_ARMED) ||
+        !(data & KM_COMMIT_STATUS_FROZEN)) {
+      tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u) after the refused "
+               "writes, expected ARMED and FROZEN",
+               t->a, (long long)m->target, data, code);
+      cm->commit[t->a].status_bad = 1;
+    }
+    return;
+  }
   if (t->b == 1) {  // a commit that must arm, read after its image walk
     printf("tb: commit %d: COMMIT_STATUS 0x%08x before the cycle jump\n", t->a, data);
     if ((data & KM_COMMIT_STATUS_FAILED) || !(data & KM_COMMIT_STATUS_ARMED) ||

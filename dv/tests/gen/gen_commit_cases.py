@@ -12,6 +12,10 @@ from gen_cases import Case, common_regs, vl_host_frame  # noqa: E402
 GEN = "dv/tests/gen/gen_commit_cases.py"
 CC = 20000
 LEAD = 2000
+# writes at 5 us before the target: inside COMMIT_LEAD (18 us), before the point of no return
+# (LEAD + 128 ns before the target); a frozen write lands 1 us before it
+WRITE_BEFORE = 5000
+FROZEN_BEFORE = 1000
 
 
 def new_case(name, title):
@@ -67,10 +71,10 @@ def gen_swap_pop():
 
 
 def gen_cc_len():
-    """As tb_commit_recheck_lead, but 1 us before the target IC_DUR is written to 25 us and
-    straight back (within one integration cycle, so the cycles keep their length): the commit
-    fails with code 13, its early settle is undone, and the next good commit sends no stale
-    copy."""
+    """As tb_commit_recheck_lead, but 5 us before the target (before the point of no return)
+    IC_DUR is written to 25 us and straight back (within one integration cycle, so the cycles
+    keep their length): the commit fails with code 13, nothing switches, and the next good
+    commit sends no stale copy."""
     rng = random.Random(78)
     c = new_case("commit_cc_len", "Cycle length written while a commit is armed")
     commit_regs(c)
@@ -79,7 +83,8 @@ def gen_cc_len():
     cyc = first
     for _ in range(3):
         target = cyc + 2
-        c.lines.append(f"commit {cyc * CC + 9000} 1 {target} cclen {target * CC - 1000} 25000")
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {target} cclen "
+                       f"{target * CC - WRITE_BEFORE} 25000")
         cyc = target + 1
         c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} ok")
         cyc += 2
@@ -116,37 +121,46 @@ def lead_undo_traffic(c, cycles, rng):
 
 
 def gen_lead_undo(name, move):
-    """VL 9 on ch0 at 500 ns in bank 0; bank 1 adds ch1 at 15 us. Its first new-bank pop (ch0,
-    1.5 us before the target) settles it: a copy is appended on ch1. 1 us before the target,
-    COMMIT_CYCLE is rewritten: two cycles later (move, the re-check passes) or to the target
-    itself (refused, 1 us < COMMIT_LEAD). Nothing of bank 1 may show before the swap that does
-    happen: no VL 9 frame on ch1 but at bank 1's own dispatches, none lost or sent twice."""
+    """VL 9 on ch0 at 500 ns in bank 0; bank 1 adds ch1 at 15 us. 5 us before the target,
+    inside COMMIT_LEAD but before the point of no return, COMMIT_CYCLE is rewritten: two cycles
+    later (move, the re-check passes) or to the target itself (refused, 5 us < COMMIT_LEAD).
+    Nothing of bank 1 may show before the swap that does happen: no VL 9 frame on ch1 but at
+    bank 1's own dispatches, none lost or sent twice. The move case ends with a commit whose
+    COMMIT_CYCLE and IC_DUR writes, 1 us before the target, are past the point of no return:
+    both answer ERR, COMMIT_STATUS shows ARMED and FROZEN, and the swap lands on the target."""
     rng = random.Random(72 if move else 73)
     kind = "move" if move else "movefail"
     c = new_case(name, "Commit target " + ("moved to a later cycle" if move else "refused on "
                  "the re-check") + " within LEAD after a settle")
     commit_regs(c)
     lead_undo_tables(c)
-    # three rounds: bank 1 armed for T, rewritten 1 us before T; then back to bank 0 by an
+    # three rounds: bank 1 armed for T, rewritten 5 us before T; then back to bank 0 by an
     # ordinary commit (after a move) or bank 1 for real (after a refusal), and bank 0 again
     first = 12
     cyc = first
     for _ in range(3):
         target = cyc + 2
         if move:
-            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} move {target * CC - 1000} "
-                           f"{target + 2}")
+            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} move "
+                           f"{target * CC - WRITE_BEFORE} {target + 2}")
             cyc = target + 2
             c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
             cyc += 2
         else:
-            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} movefail {target * CC - 1000} "
-                           f"{target}")
+            c.lines.append(f"commit {cyc * CC + 9000} 1 {target} movefail "
+                           f"{target * CC - WRITE_BEFORE} {target}")
             cyc = target + 1
             c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} ok")
             cyc += 2
             c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
             cyc += 2
+    if move:  # writes past the point of no return: refused, the swap stays on the target
+        target = cyc + 2
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {target} frozen "
+                       f"{target * CC - FROZEN_BEFORE} {target + 2} 25000")
+        cyc = target + 1
+        c.lines.append(f"commit {cyc * CC + 9000} 0 {cyc + 2} ok")
+        cyc += 2
     lead_undo_traffic(c, cyc + 4, rng)
 
 
