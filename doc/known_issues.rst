@@ -41,14 +41,6 @@ failures, not counted.
   times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
   free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
   on ch1 is not met. Not diagnosed further.
-* tb_commit_move_lead, tb_commit_recheck_lead, tb_commit_cc_len: each writes COMMIT_CYCLE (or
-  IC_DUR and back) 1 µs before the target's start, inside LEAD + 128 ns, and expects the old
-  rule (a move to target + 2, a code 11 failure, a code 13 failure). Under the point of no
-  return the write answers ERR and the swap lands on the first target, so the test reports the
-  ERR answer, the new bank's TT frames two cycles early (or at the cycle the test takes as
-  failed), the next commit's CRC mismatch (its image was written for the other shadow bank) and
-  the port counters that follow. No assertion fires. The cases need writes before
-  ``target − LEAD − 128 ns`` for the moves and failures, plus the refusal itself as a case.
 
 Not built or not run
 --------------------
@@ -87,6 +79,10 @@ Not covered by a project test
   every test).
 * A cycle jump across the 32-bit wrap: no project test (COMMIT_CYCLE writes while armed are in
   tb_commit_load, tb_commit_move_lead and tb_commit_recheck_lead).
+* Since the point of no return comes before the new bank's first staging, a legal move or
+  cycle-length write never follows an early settle: tb_commit_move_lead, tb_commit_recheck_lead
+  and tb_commit_cc_len no longer exercise the settle's undo (the model's ``kmm_es_commit_undo``
+  is idle there); only a ``cc_num`` jump after the point can still reach it.
 * A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
   tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
   beat.

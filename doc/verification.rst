@@ -1064,16 +1064,19 @@ tb_commit_swap_pop      bench     VL 5 changes channel at each of 15 commits; it
                                   dispatch at LEAD - 8 .. LEAD + 20 ns (staged in the cycles
                                   around the swap); the frame written after its last old
                                   dispatch must leave there
-tb_commit_move_lead     bench     VL 9 widened ch0 → both; 1 us before the target (after its
-                                  first new-bank pop settled it) COMMIT_CYCLE moves two cycles
-                                  on: no frame on ch1 before the real swap, none twice
+tb_commit_move_lead     bench     VL 9 widened ch0 → both; 5 us before the target (inside
+                                  COMMIT_LEAD, before the point of no return) COMMIT_CYCLE moves
+                                  two cycles on: no frame on ch1 before the real swap, none
+                                  twice; last round: COMMIT_CYCLE and IC_DUR written 1 us before
+                                  the target must answer ERR, COMMIT_STATUS ARMED and FROZEN,
+                                  the swap on the target, every TT frame on time
 tb_commit_recheck_lead  bench     the same rewrite to the target itself (refused, code 11); the
-                                  next good commit must not send the stale copy
+                                  next good commit must not send a stale copy
 tb_host_vl_range        bench     TT and RC host frames with VL fields 69, 134 (aliasing VLs 5
                                   and 6) and 1023 beside good ones: ``tx_vl_drop`` on ch0, no VL
                                   counter
 tb_commit_cc_len        bench     as tb_commit_recheck_lead, IC_DUR written to 25 us and back
-                                  1 us before the target: refused with code 13
+                                  5 us before the target: refused with code 13
 tb_commit_ref_limit     bench     VL 9 widened ch0 → both while ch1 holds two staged TT frames
                                   against REF_LIMIT tt 2: the copy added at the commit is refused,
                                   ``q_drop``, the frame leaves on ch0 only
@@ -1141,6 +1144,13 @@ tb_wb_reset             fails: requests accepted during reset are never    passe
 tb_wb_early_flight      fails: reads answered with other requests' data    passes
                         (the ID for a VL word), from 159 ns after reset
 ======================  =================================================  ======================
+
+With the point of no return (LEAD + 128 ns before the target) tb_commit_move_lead,
+tb_commit_recheck_lead and tb_commit_cc_len first failed as written (their writes 1 µs before
+the target answered ERR). Their writes now come 5 µs before the target, and tb_commit_move_lead
+gained the refused round (a write that ACKs there is an error); all three pass. A copy of that
+case with the refused writes moved to 5 µs before the target fails, as it must (the COMMIT_CYCLE
+write ACKs). The settle's undo after a move is no longer reached by these tests (known issues).
 
 A first tb_commit_load run, with commits leaving 100 Mbit/s armed two cycles ahead, showed a
 1,518-byte frame started at 100 Mbit/s before the arming delay the new bank's first TT
