@@ -41,6 +41,12 @@ failures, not counted.
   times (every frame on time, no lower frame across a reservation); the earlier PREEMPT
   free-by time stops lower frames before they need a cut, so the test's coverage check of a cut
   on ch1 is not met. Not diagnosed further.
+* tb_commit_load: the case keeps LEAD at its reset value (2 µs), too short for the 1 Gbit/s and
+  100 Mbit/s ports of its banks, so each commit to such a bank fails with code 16 (the first:
+  ch1 at 1 Gbit/s, COMMIT_STATUS 0x00110120), the next one's CRC is for the other shadow bank
+  (code 1), and 0 of 52 commits switch on the named cycle. The same on the tree before the
+  point-of-no-return test changes. The generator's offsets are built around LEAD 2 µs; raising
+  LEAD means re-planning the case.
 
 Not built or not run
 --------------------

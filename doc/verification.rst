@@ -1151,6 +1151,8 @@ the target answered ERR). Their writes now come 5 µs before the target, and tb_
 gained the refused round (a write that ACKs there is an error); all three pass. A copy of that
 case with the refused writes moved to 5 µs before the target fails, as it must (the COMMIT_CYCLE
 write ACKs). The settle's undo after a move is no longer reached by these tests (known issues).
+tb_commit passes on the same design; tb_commit_load fails with code 16 on its 1 Gbit/s and
+100 Mbit/s banks (LEAD 2 µs, known issues), 0 of 52 on the named cycle.
 
 A first tb_commit_load run, with commits leaving 100 Mbit/s armed two cycles ahead, showed a
 1,518-byte frame started at 100 Mbit/s before the arming delay the new bank's first TT
