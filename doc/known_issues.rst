@@ -85,6 +85,10 @@ Not covered by a project test
   every test).
 * A cycle jump across the 32-bit wrap: no project test (COMMIT_CYCLE writes while armed are in
   tb_commit_load, tb_commit_move_lead and tb_commit_recheck_lead).
+* Since the point of no return comes before the new bank's first staging, a legal move or
+  cycle-length write never follows an early settle: tb_commit_move_lead, tb_commit_recheck_lead
+  and tb_commit_cc_len no longer exercise the settle's undo (the model's ``kmm_es_commit_undo``
+  is idle there); only a ``cc_num`` jump after the point can still reach it.
 * A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
   tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
   beat.
