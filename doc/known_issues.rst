@@ -25,15 +25,12 @@ failures, not counted.
   longer cycle or shorter RC frames. A copy of the case with 40 us cycles, MAX_TX_DELAY 28 us and
   EXPECTED_PIT 30 us, run by hand, had 0 of 44 INs out of schedule (and 9 PCFs behind an RC
   frame, under the case's 10). The counter readback passes (read on a quiet line).
-* tb_phy_dead_tx, tb_sync_loss_launch, tb_phy_dead_rx: back at LEAD 2 us (the reset value), they
-  stop in reset (7 ns; 6 ns for tb_phy_dead_rx) on the Wishbone checker's ``a_stall_in_reset``
-  under the random initial state of their seeds (61, 61, 62), before any check of the test
-  runs: no verdict on the LEAD change. STALL in reset is changed in a later design revision
-  (forced by the reset itself), not in the design these ran on.
-* tb_commit_b: back at LEAD 2 us, on the design with the new PREEMPT cut rule a 1,264-byte BE
-  frame on ch0 is aborted (/E/ or TX_ER) at 1,583,271 ns where the testbench sees no PREEMPT
-  dispatch due ("aborted frame without preemption"). Not diagnosed: the LEAD change or the
-  scheduler's cut rule for a reservation after a PREEMPT frame goes away.
+* tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
+  is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
+  retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
+  a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
+  goes away is the newest rule) or a testbench bank window that closes too early. The aborted
+  frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
   back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
   worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
