@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "km_regs.h"
 #include "km_tb.h"
 
 static int hex_frame(const char *hex, kmm_frame_t *f) {
@@ -228,7 +229,7 @@ int tb_load_case(const char *path) {
         m->kind = TB_COMMIT_CODE;
       if (sscanf(d, "nextbad%d:%d", &m->err_ch, &m->err_entry) == 2) {
         m->kind = TB_COMMIT_CODE;
-        m->err_code = 13;
+        m->err_code = KM_COMMIT_NEXT_FIELD;
         m->bad_next = 1;
       }
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
