@@ -692,7 +692,8 @@ module tb_ing_check;
     n_fresh = 0;
     foreach (n_reason[i]) n_reason[i] = 0;
     last_eof_cycle = -MIN_EOF_GAP;
-    rst_n = 1'b0;
+    rst_n = 1'b1;  // a falling edge, so the asynchronous resets act from any initial state
+    #0.5 rst_n = 1'b0;
     eof_vld = 1'b0;
     eof = '0;
     now_ns = TCMP_RANGE - 64'd250_000_000_000;  // the 40-bit time wraps during the idle case
