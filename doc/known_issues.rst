@@ -16,15 +16,6 @@ failures, not counted.
   and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
   Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
   gone.
-* tb_pcf_rc_jitter (seed 52): 15 of 78 INs of the block are refused at the peer SM, their tc
-  17.3 to 24.4 us against MAX_TX_DELAY 16 us. An IN that waited in the block for a maximum RC
-  frame (up to 11.95 us, in its tc within 5 ns as specified) waits again at the switch egress
-  behind the same frame, which the store-and-forward switch starts sending before the IN has
-  arrived (egress waits up to 11.6 us). The case's MAX_TX_DELAY covers one such wait, not two,
-  and its 20 us integration cycle leaves no room for both: a fault of the case, which needs a
-  longer cycle or shorter RC frames. A copy of the case with 40 us cycles, MAX_TX_DELAY 28 us and
-  EXPECTED_PIT 30 us, run by hand, had 0 of 44 INs out of schedule (and 9 PCFs behind an RC
-  frame, under the case's 10). The counter readback passes (read on a quiet line).
 * tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
   is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
   retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
@@ -63,11 +54,13 @@ Not built or not run
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
-* ``make test`` took about 55 CPU-minutes with 52 tests (``.ci/run`` 12 min 36 s on 8 cores);
-  the nine receive and statistics tests add about 9 CPU-minutes, the 21 synchronization tests
-  of ``dv/tb/sync_net.mk`` about 33 and the ten commit and host-interface tests of
-  ``dv/tb/commit_load.mk`` and ``dv/tb/commit_cases.mk`` about 15-25: on a 2-core machine well
-  over the ten minutes aimed at there (measured figure in the README).
+* CI time on 2 cores: ``.ci/run`` under ``taskset -c 0,1`` on a clean clone of a commit just before
+  the final one had finished 66 of its 116 tests after 49 minutes when the work stopped; at
+  that rate the whole run takes about 100 minutes, over the 90 minutes allowed on a 2-core
+  machine (6 cores: 30 min 43 s). The cause is this round's tests: the 21 synchronization tests
+  (about 33 CPU-minutes), the transmit line and launch tests (about 40) and the commit-load
+  tests (15-25). Not yet reduced (shorter runs of the tests that need no 100-cycle figure, or
+  shared cases, would be the way).
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
@@ -136,6 +129,11 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* tb_pcf_rc_jitter passes on the final design, but on an intermediate design of this round 15
+  of 78 of the block's INs were refused at the peer SM (tc 17.3-24.4 us against MAX_TX_DELAY
+  16 us): an IN that waited in the block for a maximum RC frame can wait again at the switch
+  egress behind the same frame, and the case's MAX_TX_DELAY and 20 us cycle cover one such wait,
+  not two. The case's margin, not the block, is the weakness.
 * A ``cc_num`` jump after the commit's point of no return still re-checks the lead and may fail
   the commit after the new bank's first dispatches were staged; the undo pass removes their
   copies, and frames near the jump are off their times anyway.

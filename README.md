@@ -93,9 +93,16 @@ named) and `make synth`. Targets are the requirements' figures.
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %, failing on a late TT frame and counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
-| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (final RTL; the time base's upper 56-bit add) | ≥ 0 at 2 ns | `make synth` |
+| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (previous RTL, not rerun on this one; the time base's upper 56-bit add, since split) | ≥ 0 at 2 ns | `make synth` |
 
-`.ci/run` (`make lint test elab`) on a clean clone with an empty HOME took 12 min 36 s on 8 cores
-(57 CPU-minutes): 52 tests, 52 passed, no known failures. `make formal` on the final RTL: 7 of 7
-SymbiYosys tasks pass (three blocks, each proved by induction and covered). `make synth` of the bench configuration on the final RTL
-(35 min) gives about 793,000 cells; see the area line in the known issues.
+`.ci/run` (`make lint test elab`) on a clean clone of the final RTL with an empty HOME, on 6 of
+the 8 cores (`taskset -c 2-7`): 30 min 43 s, 116 tests: 108 passed, 4 failed, 3 known failures. Of the
+4, tb_tx_free_by_check (a commit code renumbered) and unit_ing_check_flight (its reset began low
+at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_commit are listed
+in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
+slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
+100 min projected, over the 90 min allowed): see the known issues.
+`make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
+prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
+two blocks' tasks and the synthesis figures above come from the previous RTL (about 793,000
+cells, bench).
