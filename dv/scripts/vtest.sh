@@ -10,6 +10,7 @@ pargs=("$@")
 out=build/$name
 obj=${VTEST_OBJ:-$out/obj}   # tests with identical sources share one build through VTEST_OBJ
 rm -rf "$out/result"; mkdir -p "$out" "$obj"
+t_start=$SECONDS
 exec 9>"$obj/.build.lock"
 flock 9  # one build at a time per object directory; the others wait and reuse it
 stamp="$top ${vargs[*]}"
@@ -25,6 +26,7 @@ else
   echo "$stamp" > "$obj/stamp"
 fi
 flock -u 9
+t_built=$SECONDS
 # random initial state seeded from the test's +seed (else from its name), so a failure replays
 rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail -n1)
 [ -n "$rseed" ] || rseed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 ))
@@ -32,6 +34,7 @@ rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail 
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
 timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
+echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s" > "$out/time"
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then
   echo PASS > "$out/result"
 else
