@@ -32,9 +32,10 @@ rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail 
 [ -n "$rseed" ] || rseed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 ))
 [ "$rseed" -gt 0 ] 2>/dev/null || rseed=1
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
-timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
+/usr/bin/time -f "run cpu %U s user, %S s sys, %M kB" -o "$out/time.cpu" \
+  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
-echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s" > "$out/time"
+echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s wall; $(cat "$out/time.cpu" 2>/dev/null | tail -n1)" > "$out/time"
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then
   echo PASS > "$out/result"
 else
