@@ -95,8 +95,12 @@ module km_sch_held_fv
     return 1'b1;
   endfunction
 
-  function automatic logic times_in_window(held_t a);
-    return (offset(a.t) < HALF_RANGE) && (!res_guard(a) || (offset(a.res.t) < HALF_RANGE))
+  function automatic logic t_in_window(held_t a);
+    return offset(a.t) < HALF_RANGE;
+  endfunction
+
+  function automatic logic free_by_in_window(held_t a);
+    return (!res_guard(a) || (offset(a.res.t) < HALF_RANGE))
         && (!pre_guard(a) || (offset(a.pre.t) < HALF_RANGE));
   endfunction
 
@@ -120,6 +124,7 @@ module km_sch_held_fv
   logic               head_first;
   logic               compact;
   logic               in_window;
+  logic               free_by_window;
   logic               rising;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,6 +144,7 @@ module km_sch_held_fv
     head_first = 1'b1;
     compact = 1'b1;
     in_window = 1'b1;
+    free_by_window = 1'b1;
     rising = 1'b1;
     for (int i = 0; i < HELD_N; i++) begin
       for (int j = i + 1; j < HELD_N; j++) begin
@@ -148,7 +154,8 @@ module km_sch_held_fv
       if (vld_q[i] && (ent_q[i] == watch)) watch_held = watch_held + 1'b1;
       if (vld_q[i] && !not_after(head_o, ent_q[i])) head_first = 1'b0;
       if (vld_q[i] != (i < int'(cnt_o))) compact = 1'b0;
-      if (vld_q[i] && !times_in_window(ent_q[i])) in_window = 1'b0;
+      if (vld_q[i] && !t_in_window(ent_q[i])) in_window = 1'b0;
+      if (vld_q[i] && !free_by_in_window(ent_q[i])) free_by_window = 1'b0;
       if (i + 1 < HELD_N) begin
         if (vld_q[(i+1)%HELD_N] && !not_after(ent_q[i], ent_q[(i+1)%HELD_N])) sorted = 1'b0;
       end
@@ -240,7 +247,9 @@ module km_sch_held_fv
   // ---------------------------------------------------------------- environment
   // The scheduler keeps room for every insert and pops only a held head (sched spec, staging).
   m_window :
-  assume property (@(posedge clk) disable iff (!rst_n) !ins_vld_i || times_in_window(ins_i));
+  assume property (@(posedge clk) disable iff (!rst_n) !ins_vld_i || t_in_window(ins_i));
+  m_window_free :
+  assume property (@(posedge clk) disable iff (!rst_n) !ins_vld_i || free_by_in_window(ins_i));
   m_rise :
   assume property (@(posedge clk) disable iff (!rst_n)
       !ins_vld_i || ins_rises(ins_i, ent_q, vld_q));
@@ -288,6 +297,8 @@ module km_sch_held_fv
   assert property (@(posedge clk) disable iff (!rst_n) compact);
   l_window :
   assert property (@(posedge clk) disable iff (!rst_n) in_window);
+  l_window_free :
+  assert property (@(posedge clk) disable iff (!rst_n) free_by_window);
   l_rising :  // in list order, so a tie of two TT entries keeps the order they were staged in
   assert property (@(posedge clk) disable iff (!rst_n) rising);
 
