@@ -38,19 +38,21 @@ failures, not counted.
   after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
   break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
-* formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
-  in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
-  case pass) and was stopped with the work; an undecided proof is a failure. ``prove_rest``
-  (guards, rising free-by lemma, count, head, no loss or duplication, with the list shape
-  assumed) passes in 242 s of solver time and the cover task in 7 s; formal_sva_sch_held, the
-  same properties on a random run, passes.
+* formal_host_tbus.prove_late (``make formal``) and formal_sva_host_tbus_late (``make test``):
+  the table bus has no tag, so an owner that answers a timed-out request late ends the next
+  request with that answer. Base-case trace: request 1 times out, its result is taken, request
+  2 goes out two cycles later in the same cycle as request 1's late answer, and the master shows
+  that answer as request 2's in the next cycle (``a_done``, ``a_result`` fail at step 23); the
+  random run fails ``a_done`` at 2,079 ns. With owners inside the bus contract (no answer after TBUS_TIMEOUT) the same
+  properties pass (formal_host_tbus.prove, formal_sva_host_tbus). Nothing in the design stops an
+  owner from answering late: the request stage only keeps the bus shut during the clear after
+  reset. Whether any owner can answer after TBUS_TIMEOUT was not checked.
 
 Not built or not run
 --------------------
 
 * CI targets that the requirements add once every unit runs at the top level: ``coverage``
-  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet. ``make
-  formal`` exists and is not part of the CI command.
+  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet.
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).

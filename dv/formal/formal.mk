@@ -2,19 +2,25 @@
 # on a random Verilator run of each block.
 
 # formal_<block>.<task>: task of dv/formal/<block>/<block>.sby
-# (longest first, so that two at a time finish together)
-FORMAL_RUNS := formal_sync_perm.prove formal_sch_held.prove_order formal_sch_held.prove_rest \
-  formal_async_fifo.cover formal_async_fifo.prove formal_sync_perm.cover formal_sch_held.cover
+FORMAL_RUNS := formal_sch_held.prove_rest formal_sync_perm.prove formal_sch_held.prove_order \
+  formal_async_fifo.cover formal_async_fifo.prove formal_sync_perm.cover formal_sch_held.cover \
+  formal_sch_held.prove_window formal_host_tbus.cover formal_host_tbus.prove \
+  formal_host_tbus.prove_late
 
 .PHONY: formal $(FORMAL_RUNS)
 
 # Every task must end PASS; FAIL, UNKNOWN (undecided), TIMEOUT, ERROR or a missing tool fail it.
-# Two tasks at a time: a prove task runs its base case and induction step side by side.
+# A task listed in dv/known_failures.txt may end FAIL (a counterexample), and nothing else.
+# One task at a time: a prove task already runs its base case and induction step side by side,
+# two solvers, one per core of a 2-core machine.
+FORMAL_JOBS ?= 1
+
 formal:
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(BUILD)/formal/summary.txt
-	@$(MAKE) --no-print-directory -k -j2 $(FORMAL_RUNS); rc=$$?; \
-	  echo "formal: $$(grep -c ': PASS' $(BUILD)/formal/summary.txt) of $(words $(FORMAL_RUNS)) tasks passed"; \
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_RUNS); rc=$$?; \
+	  echo "formal: $$(grep -c ': PASS' $(BUILD)/formal/summary.txt) of $(words $(FORMAL_RUNS))" \
+	    "tasks passed, $$(grep -c ': known failure' $(BUILD)/formal/summary.txt) known failure(s)"; \
 	  exit $$rc
 
 # one sby task, work directory build/formal/<block>/<task>, log beside it
@@ -28,9 +34,13 @@ $(FORMAL_RUNS): formal_%:
 	  echo "formal $$block $$task: $$result$${secs:+ in $$secs s} ($$dir.log)" \
 	    | tee -a $(BUILD)/formal/summary.txt; \
 	  grep -h "summary: .*\(failed\|unreached\|counterexample\)" $$dir.log || true; \
-	  [ "$$result" = PASS ]
+	  [ "$$result" = PASS ] || { [ "$$result" = FAIL ] && \
+	    awk '!/^#/ {print $$1}' dv/known_failures.txt | grep -qxF '$@' && \
+	    echo "formal $$block $$task: known failure (dv/known_failures.txt)" \
+	      | tee -a $(BUILD)/formal/summary.txt; }
 
-TESTS += formal_sva_async_fifo formal_sva_sch_held formal_sva_sync_perm
+TESTS += formal_sva_async_fifo formal_sva_sch_held formal_sva_sync_perm formal_sva_host_tbus \
+  formal_sva_host_tbus_late
 
 run_formal_sva_async_fifo:
 	dv/scripts/vtest.sh formal_sva_async_fifo tb_async_fifo_sva --timescale 1ps/1ps \
@@ -48,3 +58,18 @@ run_formal_sva_sync_perm:
 	dv/scripts/vtest.sh formal_sva_sync_perm tb_sync_perm_sva --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/time/km_sync_pkg.sv rtl/time/km_sync_perm.sv \
 	  dv/formal/sync_perm/km_sync_perm_fv.sv dv/formal/sync_perm/tb_sync_perm_sva.sv -- +seed=13
+
+HOST_TBUS_SVA_SRC := rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/host/km_host_pkg.sv \
+  rtl/host/km_host_tbus.sv rtl/host/km_host_ctl.sv rtl/host/km_host_ctl_chk.sv \
+  dv/formal/host_tbus/km_host_tbus_fv.sv dv/formal/host_tbus/tb_host_tbus_sva.sv
+
+run_formal_sva_host_tbus:
+	dv/scripts/vtest.sh formal_sva_host_tbus tb_host_tbus_sva --timescale 1ns/1ps \
+	  $(HOST_TBUS_SVA_SRC) rtl/host/km_host_tbus_chk.sv -- +seed=17
+
+# Owners that answer after the timeout break the bus contract that km_host_tbus_chk asserts, so
+# that checker is left out here: the run shows where the master's own properties fail.
+run_formal_sva_host_tbus_late:
+	dv/scripts/vtest.sh formal_sva_host_tbus_late tb_host_tbus_sva --timescale 1ns/1ps \
+	  $(HOST_TBUS_SVA_SRC) -- +seed=19 +late_acks
+

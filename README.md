@@ -67,7 +67,7 @@ Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with s
 and zlib; `.ci/run` installs the missing packages and runs the test command:
 
 ```
-make lint test elab
+make lint test formal elab
 ```
 
 - `make lint`: Verilator -Wall and slang on both configurations, with the checkers.
@@ -75,7 +75,9 @@ make lint test elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
-- `make formal`: SymbiYosys proofs of three control blocks (not part of the CI command).
+- `make formal`: SymbiYosys proofs of four control blocks (asynchronous FIFO, held list,
+  permanence queue, table-bus master), one task at a time; every task must pass but one listed
+  known failure (`dv/formal/README.rst`).
 - `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
 
 ## Measured results
