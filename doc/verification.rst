@@ -828,8 +828,28 @@ the held TT entries (``units/sched.rst``), with free-by times rising along a tab
 environment assumption. formal_sva_sch_held failed before the change (a_guard_pre at 17 ns,
 seed 11) and passes after it (seed 11, guards from a later TT entry in about 11,000 cycles of
 each kind); a scratch copy of the held list that keeps the last entry's free-by time instead
-trips a_guard_res at 51 ns. SymbiYosys: see ``known_issues.rst``. The async_fifo and sync_perm
-tasks were not run again.
+trips a_guard_res at 51 ns. SymbiYosys: ``prove_order`` now proves the list shape without the
+free-by assumptions and ``prove_window`` the free-by window on its own; with ``prove_rest`` and
+the cover task all four pass (``dv/formal/README.rst`` has the times).
+
+Table bus and commit proofs
+---------------------------
+
+``dv/formal/host_tbus`` proves km_host_tbus inside km_host_ctl against a reference of the bus
+contract: one request at a time, none before the clear after reset, the own owner's answer or
+the timeout exactly TBUS_TIMEOUT + 1 cycles after vld, the port protocol. With owners inside
+the contract (``prove``, formal_sva_host_tbus) it passes; with owners that may answer a
+timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer is taken as the
+next request's (known issue). Two scratch faults were caught by ``prove``: the timeout one cycle
+early (``a_done``) and the open gate removed (``a_no_req_before_open``).
+
+``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
+(``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
+with random VL words, 22 of them swapped and ended, 35 failing (CRC, late, sync) and 16 direct
+swaps (seed 23). Four scratch faults were caught by ``prove``: no settle wait at the end of the
+transition (``a_transition_end``), a swap without sync or FROZEN (``a_swap_cause``), arming
+during a settle pass (``a_arm_after_checks``) and the transition timed from local time
+instead of the cycle start (lemma ``l_end``).
 
 Interpretations
 ---------------

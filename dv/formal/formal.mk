@@ -5,7 +5,7 @@
 FORMAL_RUNS := formal_sch_held.prove_rest formal_sync_perm.prove formal_sch_held.prove_order \
   formal_async_fifo.cover formal_async_fifo.prove formal_sync_perm.cover formal_sch_held.cover \
   formal_sch_held.prove_window formal_host_tbus.cover formal_host_tbus.prove \
-  formal_host_tbus.prove_late
+  formal_host_tbus.prove_late formal_host_commit.prove formal_host_commit.cover
 
 .PHONY: formal $(FORMAL_RUNS)
 
@@ -40,7 +40,7 @@ $(FORMAL_RUNS): formal_%:
 	      | tee -a $(BUILD)/formal/summary.txt; }
 
 TESTS += formal_sva_async_fifo formal_sva_sch_held formal_sva_sync_perm formal_sva_host_tbus \
-  formal_sva_host_tbus_late
+  formal_sva_host_tbus_late formal_sva_host_commit
 
 run_formal_sva_async_fifo:
 	dv/scripts/vtest.sh formal_sva_async_fifo tb_async_fifo_sva --timescale 1ps/1ps \
@@ -73,3 +73,9 @@ run_formal_sva_host_tbus_late:
 	dv/scripts/vtest.sh formal_sva_host_tbus_late tb_host_tbus_sva --timescale 1ns/1ps \
 	  $(HOST_TBUS_SVA_SRC) -- +seed=19 +late_acks
 
+run_formal_sva_host_commit:
+	dv/scripts/vtest.sh formal_sva_host_commit tb_host_commit_sva --timescale 1ns/1ps \
+	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/host/km_host_pkg.sv rtl/prim/km_crc32_64.sv \
+	  rtl/host/km_host_imgchk.sv rtl/host/km_host_commit.sv rtl/host/km_host_commit_chk.sv \
+	  dv/formal/host_commit/km_host_commit_fv.sv dv/formal/host_commit/tb_host_commit_sva.sv \
+	  -- +seed=23

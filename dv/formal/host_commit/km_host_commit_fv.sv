@@ -1,0 +1,150 @@
+// Properties of the arm, swap and transition steps of km_host_commit, shared by the SymbiYosys
+// proof and the Verilator random run. Written from the commit table of the host spec.
+module km_host_commit_fv
+  import km_pkg::*;
+  import km_host_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // commit, cycle and transition fields only
+    input km_regs_t                       regs_i,
+    input km_time_t                       time_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           bank_we_i,
+    input logic                           bank_wdata_i,
+    input logic                           settle_busy_i,
+    input km_bank_t                       bank_o,
+    input logic                           shadow_locked_o,
+    input km_commit_status_t              status_o,
+    input km_irq_src_t                    irq_o,
+    // commit state, for the induction lemmas
+    input logic                           swap_q,
+    input logic              [TCMP_W-1:0] trans_end_q,
+    input logic                           trans_over_q
+);
+
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_SET = AGE_W'(2);  // the end compare is valid from here on
+
+  typedef logic [TCMP_W-1:0] tcmp_t;
+
+  // ---------------------------------------------------------------- reference
+  logic              hit;  // armed target's cycle start with sync or past the point of no return
+  logic              direct;  // BANK write changing the active bank
+  logic              hit_q;
+  logic              direct_q;
+  logic              armed_q;
+  logic              active_q;
+  logic              trans_q;
+  logic              locked_q;
+  logic              done_q;
+  logic              settle_q;  // settle_busy_i in the previous cycle
+  logic              checking_q;
+  logic              end_ok_q;  // in the previous cycle: transition long enough, time over, settled
+  tcmp_t             exp_end_q;  // cc_start of the target cycle + TRANSITION, taken at the hit
+  logic              over_q;  // local time reached exp_end_q in the previous cycle
+  logic  [AGE_W-1:0] age_q;  // cycles in transition, saturating
+  logic              trans_fell;
+
+  assign hit = bank_o.armed && time_i.cc_pulse && (time_i.cc_num == bank_o.target_cc) &&
+      (time_i.sync_ok || status_o.frozen);
+  assign direct = bank_we_i && (bank_wdata_i != bank_o.active);
+  assign trans_fell = trans_q && !bank_o.transition;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_q      <= 1'b0;
+      direct_q   <= 1'b0;
+      armed_q    <= 1'b0;
+      active_q   <= 1'b0;
+      trans_q    <= 1'b0;
+      locked_q   <= 1'b0;
+      done_q     <= 1'b0;
+      settle_q   <= 1'b0;
+      checking_q <= 1'b0;
+      end_ok_q   <= 1'b0;
+      exp_end_q  <= '0;
+      over_q     <= 1'b0;
+      age_q      <= '0;
+    end else begin
+      hit_q      <= hit;
+      direct_q   <= direct;
+      armed_q    <= bank_o.armed;
+      active_q   <= bank_o.active;
+      trans_q    <= bank_o.transition;
+      locked_q   <= shadow_locked_o;
+      done_q     <= status_o.done;
+      settle_q   <= settle_busy_i;
+      checking_q <= status_o.checking;
+      end_ok_q   <= bank_o.transition && (age_q == AGE_SET) && over_q && !settle_busy_i;
+      if (hit) exp_end_q <= time_i.cc_start[TCMP_W-1:0] + tcmp_t'(regs_i.transition);
+      over_q <= km_time_ge(time_i.ns, km_ns_t'(exp_end_q));
+      if (!bank_o.transition) age_q <= '0;
+      else if (age_q != AGE_SET) age_q <= age_q + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- environment
+  // km_host_regs refuses BANK writes unless disabled and unlocked, and COMMIT while locked.
+  m_bank_write :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      !bank_we_i || (!shadow_locked_o && !regs_i.en));
+  m_commit_unlocked :
+  assume property (@(posedge clk) disable iff (!rst_n) !regs_i.commit_we || !shadow_locked_o);
+
+  // ---------------------------------------------------------------- properties
+  // swap for one cycle, the one after the armed target's cycle start (with sync or frozen), or
+  // after a BANK write that changes the bank; active flips exactly then
+  a_swap_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_o.swap || hit_q || direct_q);
+  a_swap_flips :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_o.swap == (bank_o.active != active_q));
+  a_direct_swap :  // a BANK write changing the bank takes effect in the next cycle
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !direct_q || (bank_o.swap && (bank_o.active != active_q)));
+  // a commit swap ends the arming and starts the transition in the same cycle
+  a_swap_to_transition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_o.swap && !direct_q) || (armed_q && !bank_o.armed && bank_o.transition && !trans_q));
+  a_transition_from_swap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_o.transition && !trans_q) || (bank_o.swap && hit_q));
+  a_arm_after_checks :  // from the checks, the buffer's pass over: arming is a new settle epoch
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_o.armed && !armed_q) || (checking_q && !settle_q));
+  a_locked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(bank_o.armed || bank_o.transition) || shadow_locked_o);
+  a_armed_xor_transition :
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_o.armed && bank_o.transition));
+  // transition ends exactly when cc_start + TRANSITION has passed and settle_busy is low (end
+  // compare registered, from the third transition cycle); done, unlock and COMMIT_DONE with it
+  a_transition_end :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_fell == end_ok_q);
+  a_done_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) trans_fell == (status_o.done && !done_q));
+  a_unlock_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) !trans_fell || !shadow_locked_o);
+  a_done_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_o.commit_done == trans_fell);
+
+  // Induction lemmas: the end time and its compare follow the reference once loaded.
+  l_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!bank_o.transition || (age_q == '0) || (trans_end_q == exp_end_q))
+      && (!bank_o.transition || ((age_q == AGE_SET) ? (trans_over_q == over_q) : !trans_over_q))
+      && (!bank_o.transition || (age_q != '0) || swap_q)
+      && !(shadow_locked_o && status_o.done));
+
+  // ---------------------------------------------------------------- covers
+  c_commit_swap :
+  cover property (@(posedge clk) rst_n && bank_o.swap && !direct_q);
+  c_direct_swap :
+  cover property (@(posedge clk) rst_n && bank_o.swap && direct_q);
+  c_done :
+  cover property (@(posedge clk) rst_n && trans_fell);
+  c_settle_holds_end :  // time over, the buffer still settling
+  cover property (@(posedge clk) rst_n && bank_o.transition && (age_q == AGE_SET) && over_q
+      && settle_busy_i);
+
+endmodule

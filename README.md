@@ -75,9 +75,9 @@ make lint test formal elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
-- `make formal`: SymbiYosys proofs of four control blocks (asynchronous FIFO, held list,
-  permanence queue, table-bus master), one task at a time; every task must pass but one listed
-  known failure (`dv/formal/README.rst`).
+- `make formal`: SymbiYosys proofs of five control blocks (asynchronous FIFO, held list,
+  permanence queue, table-bus master, the commit's arm, swap and transition), one task at a
+  time; every task must pass but a listed known failure (`dv/formal/README.rst`).
 - `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
 
 ## Measured results
@@ -104,7 +104,7 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
-`make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
-prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
-two blocks' tasks and the synthesis figures above come from the previous RTL (about 793,000
-cells, bench).
+`make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 5 min 16 s wall, 13
+tasks, 12 PASS and formal_host_tbus.prove_late FAIL as a listed known failure (a late table-bus
+answer taken as the next request's; known issues). `make synth` was not rerun on this RTL: the
+synthesis figures above come from the previous RTL (about 793,000 cells, bench).
