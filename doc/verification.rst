@@ -846,8 +846,9 @@ early (``a_done``) and the open gate removed (``a_no_req_before_open``).
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
 with random VL words, 22 of them swapped and ended, 35 failing (CRC, late, sync) and 16 direct
-swaps (seed 23). Four scratch faults were caught by ``prove``: no settle wait at the end of the
-transition (``a_transition_end``), a swap without sync or FROZEN (``a_swap_cause``), arming
+swaps, 16 target cycle starts that had to swap (seed 23). Five scratch faults were caught by
+``prove``: no settle wait at the end of the transition (``a_transition_end``), a swap without
+sync or FROZEN (``a_swap_cause``), no swap with sync unless FROZEN (``a_hit_swaps``), arming
 during a settle pass (``a_arm_after_checks``) and the transition timed from local time
 instead of the cycle start (lemma ``l_end``).
 

@@ -9,16 +9,17 @@ module km_host_commit_fv
     /* verilator lint_off UNUSEDSIGNAL */  // commit, cycle and transition fields only
     input km_regs_t                       regs_i,
     input km_time_t                       time_i,
+    input km_commit_status_t              status_o,
+    input km_irq_src_t                    irq_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           bank_we_i,
     input logic                           bank_wdata_i,
     input logic                           settle_busy_i,
     input km_bank_t                       bank_o,
     input logic                           shadow_locked_o,
-    input km_commit_status_t              status_o,
-    input km_irq_src_t                    irq_o,
     // commit state, for the induction lemmas
     input logic                           swap_q,
+    input logic                           recheck_q,
     input logic              [TCMP_W-1:0] trans_end_q,
     input logic                           trans_over_q
 );
@@ -36,7 +37,6 @@ module km_host_commit_fv
   logic              armed_q;
   logic              active_q;
   logic              trans_q;
-  logic              locked_q;
   logic              done_q;
   logic              settle_q;  // settle_busy_i in the previous cycle
   logic              checking_q;
@@ -45,40 +45,57 @@ module km_host_commit_fv
   logic              over_q;  // local time reached exp_end_q in the previous cycle
   logic  [AGE_W-1:0] age_q;  // cycles in transition, saturating
   logic              trans_fell;
+  logic              jump;  // cc_num not the previous one + 1, or a new cycle origin
+  logic              cc_valid_q;
+  logic  [     31:0] cc_num_q;
+  logic              moved_q;  // armed, and a COMMIT_CYCLE write or a jump since arming
+  logic              plain_hit;  // target cycle start with sync, armed without moves or jumps
+  logic              plain_hit_q;
 
   assign hit = bank_o.armed && time_i.cc_pulse && (time_i.cc_num == bank_o.target_cc) &&
       (time_i.sync_ok || status_o.frozen);
   assign direct = bank_we_i && (bank_wdata_i != bank_o.active);
   assign trans_fell = trans_q && !bank_o.transition;
+  assign jump = time_i.cc_valid && (!cc_valid_q || ((time_i.cc_num != cc_num_q) &&
+      (time_i.cc_num != cc_num_q + 32'd1)));
+  assign plain_hit = bank_o.armed && !moved_q && !jump && time_i.cc_pulse &&
+      (time_i.cc_num == bank_o.target_cc) && time_i.sync_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_q      <= 1'b0;
-      direct_q   <= 1'b0;
-      armed_q    <= 1'b0;
-      active_q   <= 1'b0;
-      trans_q    <= 1'b0;
-      locked_q   <= 1'b0;
-      done_q     <= 1'b0;
-      settle_q   <= 1'b0;
-      checking_q <= 1'b0;
-      end_ok_q   <= 1'b0;
-      exp_end_q  <= '0;
-      over_q     <= 1'b0;
-      age_q      <= '0;
+      hit_q       <= 1'b0;
+      direct_q    <= 1'b0;
+      armed_q     <= 1'b0;
+      active_q    <= 1'b0;
+      trans_q     <= 1'b0;
+      done_q      <= 1'b0;
+      settle_q    <= 1'b0;
+      checking_q  <= 1'b0;
+      end_ok_q    <= 1'b0;
+      exp_end_q   <= '0;
+      over_q      <= 1'b0;
+      age_q       <= '0;
+      cc_valid_q  <= 1'b0;
+      cc_num_q    <= '0;
+      moved_q     <= 1'b0;
+      plain_hit_q <= 1'b0;
     end else begin
       hit_q      <= hit;
       direct_q   <= direct;
       armed_q    <= bank_o.armed;
       active_q   <= bank_o.active;
       trans_q    <= bank_o.transition;
-      locked_q   <= shadow_locked_o;
       done_q     <= status_o.done;
       settle_q   <= settle_busy_i;
       checking_q <= status_o.checking;
       end_ok_q   <= bank_o.transition && (age_q == AGE_SET) && over_q && !settle_busy_i;
       if (hit) exp_end_q <= time_i.cc_start[TCMP_W-1:0] + tcmp_t'(regs_i.transition);
       over_q <= km_time_ge(time_i.ns, km_ns_t'(exp_end_q));
+      cc_valid_q <= time_i.cc_valid;
+      cc_num_q <= time_i.cc_num;
+      plain_hit_q <= plain_hit;
+      if (!bank_o.armed) moved_q <= 1'b0;
+      else if (regs_i.commit_cycle_we || jump) moved_q <= 1'b1;
       if (!bank_o.transition) age_q <= '0;
       else if (age_q != AGE_SET) age_q <= age_q + 1'b1;
     end
@@ -99,6 +116,9 @@ module km_host_commit_fv
   assert property (@(posedge clk) disable iff (!rst_n) !bank_o.swap || hit_q || direct_q);
   a_swap_flips :
   assert property (@(posedge clk) disable iff (!rst_n) bank_o.swap == (bank_o.active != active_q));
+  a_hit_swaps :  // armed without a move or jump: the target's cycle start with sync swaps
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !plain_hit_q || (bank_o.swap && !bank_o.armed && bank_o.transition));
   a_direct_swap :  // a BANK write changing the bank takes effect in the next cycle
   assert property (@(posedge clk) disable iff (!rst_n)
       !direct_q || (bank_o.swap && (bank_o.active != active_q)));
@@ -134,7 +154,7 @@ module km_host_commit_fv
       (!bank_o.transition || (age_q == '0) || (trans_end_q == exp_end_q))
       && (!bank_o.transition || ((age_q == AGE_SET) ? (trans_over_q == over_q) : !trans_over_q))
       && (!bank_o.transition || (age_q != '0) || swap_q)
-      && !(shadow_locked_o && status_o.done));
+      && !(shadow_locked_o && status_o.done) && (!bank_o.armed || moved_q || !recheck_q));
 
   // ---------------------------------------------------------------- covers
   c_commit_swap :

@@ -65,6 +65,7 @@ module km_host_commit_fv_top
       .status_o       (status_o),
       .irq_o          (irq_o),
       .swap_q         (u_dut.swap_q),
+      .recheck_q      (u_dut.recheck_q),
       .trans_end_q    (u_dut.trans_end_q),
       .trans_over_q   (u_dut.trans_over_q)
   );

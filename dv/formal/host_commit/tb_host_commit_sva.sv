@@ -35,6 +35,7 @@ module tb_host_commit_sva;
   longint commits = 0;
   longint commit_swaps = 0;
   longint direct_swaps = 0;
+  longint plain_hits = 0;  // target cycle starts that must swap
   longint ends = 0;
   longint ends_held = 0;  // cycles time was over and settle held the end
   longint failures = 0;
@@ -83,6 +84,7 @@ module tb_host_commit_sva;
       .status_o       (status_o),
       .irq_o          (irq_o),
       .swap_q         (u_dut.swap_q),
+      .recheck_q      (u_dut.recheck_q),
       .trans_end_q    (u_dut.trans_end_q),
       .trans_over_q   (u_dut.trans_over_q)
   );
@@ -214,6 +216,7 @@ module tb_host_commit_sva;
       if (bank_o.swap && !u_fv.direct_q) commit_swaps++;
       if (bank_o.swap && u_fv.direct_q) direct_swaps++;
       if (u_fv.trans_fell) ends++;
+      if (u_fv.plain_hit) plain_hits++;
       if (bank_o.transition && u_fv.age_q == u_fv.AGE_SET && u_fv.over_q && settle_busy_i)
         ends_held++;
       if (irq_o.commit_err || irq_o.commit_late) failures++;
@@ -258,9 +261,10 @@ module tb_host_commit_sva;
     end
     $display("commits %0d, commit swaps %0d, ends %0d, failures %0d, direct swaps %0d", commits,
              commit_swaps, ends, failures, direct_swaps);
-    $display("cycles the settle pass held the end %0d, resets %0d", ends_held, resets);
+    $display("cycles the settle pass held the end %0d, plain target hits %0d, resets %0d",
+             ends_held, plain_hits, resets);
     if (commit_swaps == 0 || ends == 0 || direct_swaps == 0 || ends_held == 0 || failures == 0 ||
-        resets == 0) begin
+        plain_hits == 0 || resets == 0) begin
       $display("TEST FAILED: a cover point was not hit");
     end else begin
       $display("TEST PASSED");

@@ -8,7 +8,7 @@ prove_rest
 cover
 
 [options]
-timeout 900
+timeout 400
 prove_order: mode prove
 prove_order: depth 2
 prove_window: mode prove
