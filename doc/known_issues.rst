@@ -43,10 +43,11 @@ failures, not counted.
   request with that answer. Base-case trace: request 1 times out, its result is taken, request
   2 goes out two cycles later in the same cycle as request 1's late answer, and the master shows
   that answer as request 2's in the next cycle (``a_done``, ``a_result`` fail at step 23); the
-  random run fails ``a_done`` at 2,079 ns. With owners inside the bus contract (no answer after TBUS_TIMEOUT) the same
-  properties pass (formal_host_tbus.prove, formal_sva_host_tbus). Nothing in the design stops an
-  owner from answering late: the request stage only keeps the bus shut during the clear after
-  reset. Whether any owner can answer after TBUS_TIMEOUT was not checked.
+  random run fails ``a_done`` at 2,079 ns. With owners inside the bus contract (no answer
+  after TBUS_TIMEOUT) the same properties pass (formal_host_tbus.prove, formal_sva_host_tbus).
+  Nothing in the design stops an owner from answering late: the request stage only keeps the
+  bus shut during the clear after reset. Whether any owner can answer after TBUS_TIMEOUT was not
+  checked.
 
 Not built or not run
 --------------------
