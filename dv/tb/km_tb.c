@@ -235,12 +235,16 @@ static void start_reset(void) {
     tb.phyq[ch].n = tb.phyq[ch].head = 0;
     tb.phy_busy[ch] = 0;
   }
+  tb_sb_reset_snapshot();
   kmm_cfg_t run = tb.cfg;
   run.en = 0;
   uint64_t keep_jitter = tb.es.rc_jitter_max;
   kmm_es_free(&tb.es);
   kmm_es_init(&tb.es, &run);
   tb.es.rc_jitter_max = keep_jitter;
+  tb_commit_reset(tb.reset_at);
+  tb.sync_first_ic = -1;  // a new integration follows
+  tb.sync_last_time = 0.0;
   tb.in_reset_grace = 1;
   km_tb_reset_req(20);
   tb.phase = TB_P_RESET;
@@ -534,6 +538,7 @@ int km_tb_host_tx_poll(int cls, int *channel, int *len) {
   if (idx >= tb.nhost || (double)(tb.t0 + tb.host[idx].t_rel) > tb.now_dut) return 0;
   tb.host_cur[cls] = idx;
   tb.host_next[cls] = idx + 1;
+  tb.host_hold_from[cls] = 0.0;
   *channel = tb.host[idx].channel;
   *len = tb.host[idx].f.len;
   return 1;
@@ -542,6 +547,18 @@ int km_tb_host_tx_poll(int cls, int *channel, int *len) {
 int km_tb_host_tx_byte(int cls, int i) {
   int idx = tb.host_cur[cls];
   return idx >= 0 && i < tb.host[idx].f.len ? tb.host[idx].f.b[i] : 0;
+}
+
+/* case 'hold=': the source holds valid low before byte pos of the current frame for a while */
+int km_tb_host_tx_hold(int cls, int pos) {
+  int idx = tb.host_cur[cls];
+  if (idx < 0 || !tb.host[idx].hold_ns || pos != tb.host[idx].hold_at) return 0;
+  if (tb.host_hold_from[cls] == 0.0) {
+    tb.host_hold_from[cls] = tb.now_dut;
+    printf("tb: host %d frame held before byte %d from %.0f ns for %llu ns\n", cls, pos,
+           tb.now_dut, (unsigned long long)tb.host[idx].hold_ns);
+  }
+  return tb.now_dut < tb.host_hold_from[cls] + (double)tb.host[idx].hold_ns;
 }
 
 /* the sink took the eop beat: this is the admission time of the frame */

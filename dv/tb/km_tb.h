@@ -23,6 +23,8 @@ enum { TB_P_RESET, TB_P_PROGRAM, TB_P_WAIT_PROG, TB_P_WAIT_EN, TB_P_WAIT_CC, TB_
 typedef struct {
   int cls, channel;
   uint64_t t_rel;
+  int hold_at;                      /* source stall before this byte (a beat start), 0 none */
+  uint64_t hold_ns;                 /* for this long */
   kmm_frame_t f;
 } tb_host_frame_t;
 
@@ -56,9 +58,11 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_PCF 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
-       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN, TB_COMMIT_CODE };
+       TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN, TB_COMMIT_CODE,
+       TB_COMMIT_SYNCLOST };
 /* WIN: too many windows; MOVEFAIL: armed, then a COMMIT_CYCLE write fails the re-check; CC_LEN:
- * armed, then IC_DUR written to another value and back (code 13); CODE: refused, err_code */
+ * armed, then IC_DUR written to another value and back (code 13); CODE: refused, err_code;
+ * SYNCLOST: no sync_ok at the point of no return (code 14) */
 
 typedef struct {                    /* 'commit' record: shadow load and commit at t_rel */
   uint64_t t_rel;
@@ -91,6 +95,7 @@ typedef struct {
   kmm_cfg_t *bank[TB_MAX_BANK];     /* bank n's tables; 0 is the initial configuration */
   kmm_cfg_t *load_cfg;              /* case records after 'bank n' fill bank n */
   int ncommit, active_bank;
+  int regs_written;                 /* COMMIT_LEAD and TRANSITION written since the last reset */
   tb_commit_t commit[TB_MAX_COMMIT];
   uint32_t commit_lead, transition;
   int perm_log_check, npcf;
@@ -229,6 +234,7 @@ typedef struct {
   tb_host_frame_t *host;
   int host_next[3];                 /* per class, index into the sorted host list */
   int host_cur[3];                  /* frame on the Avalon-ST source, -1 none */
+  double host_hold_from[3];         /* the current frame's stall began, 0 not yet */
   int nnet, net_next;
   tb_net_frame_t *netf;
   tb_phyq_t phyq[KMM_MAX_CH];
@@ -300,10 +306,12 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof_dut, int err);
 void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f);
 int tb_sb_pending(double now_dut);  /* expectations not yet met and not yet overdue */
 void tb_sb_final(void);
+void tb_sb_reset_snapshot(void);    /* frames expected as a block reset begins */
 void tb_sb_be_absent(void);         /* pending BE deliveries are lost: account them */
 uint32_t tb_rand(void);
 double km_tb_clock_ppm(int seed, int id);  /* -100 .. +100 ppm from the seed */
 void tb_commit_poll(void);          /* issue due commits and their status reads */
+void tb_commit_reset(uint64_t shift); /* a block reset: commits in flight end, later ones shift */
 void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data);
 void tb_pcf_seen(int ch, int rate, const kmm_frame_t *f, double sfd_dut);
 void tb_commit_readback(void);      /* permanence log and the last commit's state */

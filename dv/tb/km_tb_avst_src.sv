@@ -1,5 +1,5 @@
-// Avalon-ST source for one host TX port (readyLatency 0): frames from the C side, random gaps,
-// valid and data held until the block takes the beat.
+// Avalon-ST source for one host TX port (readyLatency 0): frames from the C side, random gaps
+// and case-chosen stalls, valid and data held until the block takes the beat.
 module km_tb_avst_src #(
     parameter int CLS = 0
 ) (
@@ -40,7 +40,8 @@ module km_tb_avst_src #(
           active = 1;
           pos = 0;
         end
-        if (active != 0 && pos < frame_len && !km_tb_rand_pct(km_tb_bp(0))) begin
+        if (active != 0 && pos < frame_len && km_tb_host_tx_hold(CLS, pos) == 0 &&
+            !km_tb_rand_pct(km_tb_bp(0))) begin
           logic [63:0] beat;
           int n;
           n = frame_len - pos < BEAT_BYTES ? frame_len - pos : BEAT_BYTES;

@@ -201,6 +201,7 @@ int tb_load_case(const char *path) {
       m->kind = !strcmp(d, "late") ? TB_COMMIT_LATE : !strcmp(d, "crc") ? TB_COMMIT_CRC : TB_COMMIT_OK;
       if (!strcmp(d, "recheck")) m->kind = TB_COMMIT_RECHECK;  // late on a cycle jump while armed
       if (!strcmp(d, "nocycle")) m->kind = TB_COMMIT_NOCYCLE;  // no cycle origin yet
+      if (!strcmp(d, "synclost")) m->kind = TB_COMMIT_SYNCLOST;  // no sync_ok at the point
       unsigned long long check_rel = 0;
       if (!strcmp(d, "movefail")) m->kind = TB_COMMIT_MOVEFAIL;
       if (!strcmp(d, "cclen")) m->kind = TB_COMMIT_CC_LEN;  // 'cclen <t> <ic_dur>'
@@ -292,6 +293,18 @@ int tb_load_case(const char *path) {
       h->cls = cls_of(a);
       h->channel = (int)strtol(b, NULL, 0);
       h->t_rel = strtoull(c3, NULL, 0);
+      // 'hold=<beat>:<ns>': the source stalls before that beat for that long
+      h->hold_at = 0;
+      h->hold_ns = 0;
+      const char *hold = kv(line, "hold");
+      if (hold) {
+        unsigned beat = 0;
+        unsigned long long ns = 0;
+        if (sscanf(hold, "%u:%llu", &beat, &ns) != 2 || beat == 0)
+          tb_error("case line %d: hold needs <beat>:<ns>, beat 1 or later", lineno);
+        h->hold_at = 8 * (int)beat;
+        h->hold_ns = ns;
+      }
       if (hex_frame(strrchr(line, ' ') + 1, &h->f) <= 0) {
         tb_error("case line %d: bad frame", lineno);
         continue;

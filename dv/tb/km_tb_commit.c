@@ -135,17 +135,39 @@ static void issue(int idx) {
          : m->kind == TB_COMMIT_MOVEFAIL ? "moved too near"
          : m->kind == TB_COMMIT_CC_LEN  ? "cycle length written while armed"
          : m->kind == TB_COMMIT_CODE    ? "refused by a table check"
+         : m->kind == TB_COMMIT_SYNCLOST ? "no sync at the point of no return"
                                         : "bad CRC",
          tb.now_dut, crc);
 }
 
+/* A block reset ends the commit in flight (its status goes with the reset) and clears the table
+ * RAMs; later commits count from the new first traffic cycle, shifted as the host frames are. */
+void tb_commit_reset(uint64_t shift) {
+  tb_commit_state_t *cm = &tb.cm;
+  int64_t cycles = (int64_t)(shift / ((uint64_t)tb.cfg.ic_dur << tb.cfg.cc_log2));
+  for (int i = 0; i < cm->ncommit; i++) {
+    tb_commit_t *m = &cm->commit[i];
+    if (m->issued) {
+      if (!m->checked) printf("tb: commit %d ended by the reset, not checked\n", i);
+      m->checked = 1;
+      continue;
+    }
+    m->t_rel = m->t_rel > shift ? m->t_rel - shift : 0;
+    m->cycle_rel -= (int)cycles;
+    m->move_cycle_rel -= (int)cycles;
+    if (m->check_rel) m->check_rel = m->check_rel > shift ? m->check_rel - shift : 0;
+    if (m->move_rel) m->move_rel = m->move_rel > shift ? m->move_rel - shift : 0;
+  }
+  cm->regs_written = 0;
+  bank_img[0] = bank_img[1] = NULL;
+}
+
 void tb_commit_poll(void) {
-  static int regs_written;
   tb_commit_state_t *cm = &tb.cm;
   if (!cm->ncommit || tb.phase < TB_P_RUN || !tb.es.cc_known) return;
   tb.es.transition = cm->transition ? cm->transition : TB_TRANSITION_RESET;
-  if (!regs_written) {
-    regs_written = 1;
+  if (!cm->regs_written) {
+    cm->regs_written = 1;
     cm->active_bank = 1;  // tb_program leaves bank 1 active
     if (cm->commit_lead) tb_wb_write(KM_COMMIT_LEAD, cm->commit_lead);
     if (cm->transition) tb_wb_write(KM_TRANSITION, cm->transition);
@@ -237,7 +259,8 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
                t->a, (long long)m->target, data, code);
     return;
   }
-  if (m->kind == TB_COMMIT_RECHECK || m->kind == TB_COMMIT_NOCYCLE)
+  if (m->kind == TB_COMMIT_RECHECK || m->kind == TB_COMMIT_NOCYCLE ||
+      m->kind == TB_COMMIT_SYNCLOST)
     printf("tb: commit %d: COMMIT_STATUS 0x%08x (code %u) at %.0f ns\n", t->a, data, code,
            tb.now_dut);
   if (m->kind == TB_COMMIT_OK) {
@@ -275,6 +298,7 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
                     : m->kind == TB_COMMIT_MOVEFAIL ? KM_COMMIT_RECHECK
                     : m->kind == TB_COMMIT_CC_LEN   ? KM_COMMIT_CC_LEN
                     : m->kind == TB_COMMIT_NOCYCLE ? KM_COMMIT_NO_CYCLE
+                    : m->kind == TB_COMMIT_SYNCLOST ? KM_COMMIT_SYNC_LOST
                                                    : KM_COMMIT_CRC_BAD;
     if (!(data & KM_COMMIT_STATUS_FAILED) || code != want || busy || active != m->exp_active)
       tb_error("commit %d for cycle %lld: COMMIT_STATUS 0x%08x (code %u), expected FAILED code "

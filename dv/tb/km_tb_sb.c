@@ -19,6 +19,52 @@ static void describe(const char *what, int ch, const kmm_frame_t *f, double t) {
   tb_error("%s: ch%d len %d at %.1f ns, header %s", what, ch, f->len, t, hex);
 }
 
+/* Frames the model expected when a block reset began: a whole frame seen during the reset
+ * (transmit pins with a good FCS, or a host delivery) must be one of them, each at most once */
+typedef struct {
+  int ch, cls;                      /* cls: -1 transmit, else the host RX port */
+  kmm_frame_t f;
+} tb_grace_t;
+static tb_grace_t *grace;
+static int ngrace, grace_cap;
+
+static void grace_add(int ch, int cls, const kmm_frame_t *f) {
+  if (ngrace >= grace_cap) {
+    grace_cap = grace_cap ? 2 * grace_cap : 256;
+    grace = (tb_grace_t *)realloc(grace, (size_t)grace_cap * sizeof(tb_grace_t));
+  }
+  grace[ngrace].ch = ch;
+  grace[ngrace].cls = cls;
+  grace[ngrace++].f = *f;
+}
+
+void tb_sb_reset_snapshot(void) {
+  const kmm_es_t *es = &tb.es;
+  ngrace = 0;
+  for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+    for (const kmm_txexp_t *e = es->tt_exp[ch].head; e; e = e->next) grace_add(ch, -1, &e->f);
+    for (const kmm_txexp_t *e = es->be_exp[ch].head; e; e = e->next) grace_add(ch, -1, &e->f);
+    for (int v = 0; v < es->cfg.num_vl; v++) {
+      for (const kmm_txexp_t *e = es->rc_exp[ch][v].head; e; e = e->next) grace_add(ch, -1, &e->f);
+      for (int i = 0; i < es->ring[ch][v].n; i++) grace_add(ch, -1, &es->ring[ch][v].f[i]);
+    }
+  }
+  for (int k = 0; k < 3; k++)
+    for (const kmm_rxexp_t *e = es->rx_exp[k].head; e; e = e->next) grace_add(e->ch, k, &e->f);
+  printf("tb: %d frames expected when the reset began\n", ngrace);
+}
+
+static void grace_frame(int ch, int cls, const kmm_frame_t *f, double t) {
+  for (int i = 0; i < ngrace; i++)
+    if (grace[i].ch == ch && grace[i].cls == cls && same_frame(&grace[i].f, f)) {
+      grace[i] = grace[--ngrace];
+      return;
+    }
+  describe(cls < 0 ? "whole frame on the transmit pins during the reset, not one expected before it"
+                   : "host delivery during the reset, not one expected before it",
+           ch, f, t);
+}
+
 static double take_sof;  /* start of the frame being matched: when a skipped one shows lost */
 
 /* Find the expectation matching f in q; entries before it are reported missing. */
@@ -48,7 +94,12 @@ static kmm_txexp_t *take(kmm_txq_t *q, const kmm_frame_t *f, int ch, const char 
 void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   kmm_es_t *es = &tb.es;
   const kmm_cfg_t *c = &es->cfg;
-  if (tb.in_reset_grace) return;  // frames cut by a reset are not judged
+  if (tb.in_reset_grace) {  // frames cut by a reset are not judged; a whole one must be known
+    if (tb.reset_done && !err && kmm_fcs_ok(f) &&
+        !(kmm_pcf_is_pcf_dest(f, c->ct_marker, c->pcf_vl_id) && kmm_ethertype(f) == KMM_ETH_PCF))
+      grace_frame(ch, -1, f, sof);
+    return;
+  }
   tb_cmtload_line(ch, rate, f, sof, err);
   // a frame started at the old rate may end after a commit's swap
   int old_rate = es->old_valid && rate == es->old_cfg->rate[ch] && sof < (double)es->trans_until;
@@ -163,7 +214,10 @@ void tb_sb_be_absent(void) {
 
 void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f) {
   kmm_es_t *es = &tb.es;
-  if (tb.in_reset_grace) return;
+  if (tb.in_reset_grace) {
+    if (tb.reset_done) grace_frame(ch, cls, f, tb.now_dut);
+    return;
+  }
   kmm_rxq_t *q = &es->rx_exp[cls];
   kmm_rxexp_t *prev = NULL, *e;
   for (e = q->head; e; prev = e, e = e->next)
