@@ -149,6 +149,18 @@ module tb_buf_mgr;
   int unsigned budget;
   int unsigned job_id;
 
+  // Held pops (settle round-robin phase): a pop staged for the armed bank waits for its own
+  // settle; each other channel may be served at most once meanwhile (round robin), and it sees
+  // at most NUM_CH + 1 settles, counted as ring probes on ch0 (one per settle)
+  bit rr_on;
+  bit rr_wait[NUM_CH];
+  int unsigned rr_from[NUM_CH];
+  int rr_passed[NUM_CH];
+  int rr_settles[NUM_CH];
+  int rr_served, rr_overlap, rr_settle_max;
+  int unsigned rr_wait_max;
+  int rr_order[$];
+
   // ---------------------------------------------------------------- knobs, set by the phases
   bit gen_on[NUM_SRC];
   int len_mode;  // 0 mixed, 1 minimum, 2 maximum
@@ -780,6 +792,37 @@ module tb_buf_mgr;
     end
   endfunction
 
+  function automatic void observe_settle_rr();
+    bit probe = u_dut.stl_vld[0] && u_dut.stl_rdy[0] && u_dut.stl_req[0].probe;
+    if (!rr_on) return;
+    for (int ch = 0; ch < NUM_CH; ch++) if (rr_wait[ch] && probe) rr_settles[ch]++;
+    for (int ch = 0; ch < NUM_CH; ch++) begin
+      if (!ttpop_vld[ch] || !bank.armed || !ttpop[ch].nb) continue;
+      if (!rr_wait[ch]) begin
+        rr_wait[ch] = 1;
+        rr_from[ch] = cyc;
+        rr_settles[ch] = 0;
+      end
+      if (!ttpop_rdy[ch]) continue;
+      // served: its settle is done
+      rr_wait[ch] = 0;
+      rr_served++;
+      rr_order.push_back(ch);
+      if (cyc - rr_from[ch] > rr_wait_max) rr_wait_max = cyc - rr_from[ch];
+      if (rr_settles[ch] > rr_settle_max) rr_settle_max = rr_settles[ch];
+      if (rr_settles[ch] > NUM_CH + 1)
+        m.err($sformatf("ch%0d pop held over %0d settles (bound %0d)", ch, rr_settles[ch],
+                        NUM_CH + 1));
+      rr_passed[ch] = 0;
+      for (int d = 0; d < NUM_CH; d++) begin
+        if (d == ch || !rr_wait[d]) continue;
+        rr_overlap++;
+        if (++rr_passed[d] > NUM_CH - 1)
+          m.err($sformatf("ch%0d pop held while ch%0d was served twice: not round robin", d, ch));
+      end
+    end
+  endfunction
+
   function automatic int pick_ring(int ch);
     int n = m.ring_busy[ch].size();
     if (n > 0) begin
@@ -1295,6 +1338,7 @@ module tb_buf_mgr;
       prev_ch_en = regs.ch_en;
       observe_tbus();
       observe_stats();
+      observe_settle_rr();
       for (int ch = 0; ch < NUM_CH; ch++) observe_sched(ch);
       observe_shaper();
       observe_host_tx();
@@ -2117,6 +2161,44 @@ module tb_buf_mgr;
     drain("commit swap back");
   endtask
 
+  // Pops staged for an armed commit on every channel at once, each VL TT on every channel in
+  // both banks: every pop waits for its own settle and the settles serve the channels round
+  // robin (buffer section: a triggered pop waits at most NUM_CH + 1 settles)
+  task automatic phase_settle_rr();
+    int vls[$] = '{0, 2, 4, 8, 10, 12, 14, 45, 46};
+    int rounds = 3 * vls.size();
+    default_knobs();
+    tt_pop_pct = 0;  // TT pops only as listed
+    foreach (vls[i]) queue_job(0, vl_job(vls[i], 60));
+    while (src_jobs[0].size() > 0 || src_cur[0] != null) @(negedge clk);
+    cycles(2 * SETTLE);
+    bank.armed = 1'b1;
+    bank.target_cc = 32'd1;
+    rr_served = 0;
+    rr_overlap = 0;
+    rr_order.delete();
+    rr_on = 1;
+    // each channel walks the VLs from its own start, so several VLs settle in turn
+    for (int k = 0; k < rounds; k++)
+      for (int ch = 0; ch < NUM_CH; ch++) tt_pop(ch, vls[(k + 3 * ch) % vls.size()], 1);
+    tt_pops_wait();
+    rr_on = 0;
+    for (int ch = 0; ch < NUM_CH; ch++) rr_wait[ch] = 0;
+    bank.armed = 1'b0;  // falls without a swap: the undo pass; these settles marked nothing
+    cycles(PASS_CYCLES);
+    drain("settle round robin");
+    if (rr_served != rounds * NUM_CH)
+      m.err($sformatf("settle round robin: %0d held pops served, expected %0d", rr_served,
+                      rounds * NUM_CH));
+    // with every channel asking all the time, most services pass a waiting pop
+    if (rr_overlap < rr_served / 2)
+      m.err($sformatf("settle round robin: only %0d of %0d services with another pop held",
+                      rr_overlap, rr_served));
+    $display("  settle round robin: %0d pops, order %p", rr_served, rr_order[0:11]);
+    $display("MEASURED settle_hold_max = %0d cycles, %0d settles (bound %0d) over %0d held pops",
+             rr_wait_max, rr_settle_max, NUM_CH + 1, rr_served);
+  endtask
+
   // ch1 disabled with replicas queued: they are released and counted, frames still go on ch0
   task automatic phase_disable();
     int q1 = obs_qdrop[1];
@@ -2266,6 +2348,7 @@ module tb_buf_mgr;
     phase_limits();
     phase_sweep();
     phase_commit();
+    phase_settle_rr();
     phase_disable();
     phase_random("random traffic", 50000);
     leak_check("random traffic");
