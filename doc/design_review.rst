@@ -246,7 +246,7 @@ them then). Each held for the plan; the fix is in the design and the specificati
      - A settle per VL (km_buf_settle), triggered by the new bank's first pops and a pass after
        the swap: a frame not started on any channel is copied to the new bank's channels or
        moved to RC; only leftover copies of started frames are flushed.
-     - tb_tt_move, unit_buf_mgr, unit_buf_mgr_flight (commit phase)
+     - tb_tt_move, unit_buf_mgr, unit_buf_mgr_flight (commit phase, settle round robin)
    * - N5
      - M
      - Both ends of a 10 Gbit/s link change to 1 Gbit/s at a boundary; the last old-rate frame

@@ -22,6 +22,20 @@ failures, not counted.
   a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
   goes away is the newest rule) or a testbench bank window that closes too early. The aborted
   frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
+* tb_reset_tt_rc: before its reset and before any commit, a 905-byte RC frame of VL 0x0D0B on
+  ch0 starts 5,239 ns into a cycle and is cut at 736 bytes (/E/, counted ``abort``) 170 ns
+  before a RESERVE dispatch at 6,000 ns; no bank of the case has a PREEMPT entry. The frame is
+  sent again whole. The case without its reset and commits (same seed) cuts the same frame, so
+  the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
+  after the reset (frames, counters, two commits) passes.
+* tb_commit_sync_frozen_mid: a commit frozen (past its point of no return) does not land on its
+  target when sync is lost between the point and the target: the restart clears the cycle
+  origin (``units/time.rst``), so the target's cycle pulse never comes; COMMIT_STATUS reads
+  ARMED, LOCKED, FROZEN 7 us after the target's start, and the commit ends later without a
+  swap. While it waits, neither channel sends an RC or BE frame for the whole loss (140 µs);
+  without the commit the same case keeps sending BE. The specification promises the swap on
+  the target from the point of no return on (``units/host.rst``); a loss at the target's own
+  start (CC_LOG2 0, tb_commit_sync_frozen) swaps on time, with ``sync_ok`` still high.
 * tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
   the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
   (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
@@ -88,15 +102,13 @@ Not covered by a project test
   cycle-length write never follows an early settle: tb_commit_move_lead, tb_commit_recheck_lead
   and tb_commit_cc_len no longer exercise the settle's undo (the model's ``kmm_es_commit_undo``
   is idle there); only a ``cc_num`` jump after the point can still reach it.
-* A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
-  tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
-  beat.
-* Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
-  ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
-  holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14 now at the point of no return, re-check when sync
-  returns), a sync loss after it (swap without ``sync_ok``), a move still waiting for the
-  buffer's pass at the point (code 11): no top-level test.
+* A move still waiting for the buffer's pass at the point of no return (code 11): no top-level
+  test. A commit armed while sync is lost (code 14) and re-checked when sync returns are
+  tb_commit_sync_lost and _return (the re-check seen only through its outcome); a sync loss
+  after the point is tb_commit_sync_frozen (passes) and _frozen_mid (fails, above).
+* Settle round robin: with two channels (unit_buf_mgr) the bench cannot tell round robin from
+  a fixed priority (the channel just served asks again a cycle after its answer); only
+  unit_buf_mgr_flight (three channels) shows the order.
 * The point of no return's margin (128 ns over LEAD) is set from the tracker's and the
   scheduler's few cycles of register lag, not measured by a test that stages at the edge.
 * The release of the retired bank after the settle pass: covered only through DONE being read

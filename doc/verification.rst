@@ -866,6 +866,10 @@ Model limits
   fixed window and sends at its end with the compressed point in its tc; the one with a delay
   is described under "Synchronization against the network model".
 * Without the time-base probe the testbench assumes free-running cycles from local time 0.
+* Host admission uses the active bank only: a TT or RC frame decided while a commit is armed
+  whose VL passes only in the shadow bank (which then binds, ``units/buf.rst``) is refused by
+  the model, so no top-level case decides such a frame while armed (tb_stall_commit's frames
+  decided while armed pass in the active bank).
 
 Receive policing and window-register tests
 ------------------------------------------
@@ -989,7 +993,22 @@ commit with TT frames      armed commit: {0} -> {1} with nb pops on ch1 before t
                            misses); TT -> invalid, BE, mask 0 (all flushed);           commit]
                            unchanged VL with an nb pop; new-bank pops before and
                            after the post-swap pass reaches the VL. tt_flush 3 + 5
+settle round robin         armed, nine VLs TT on every channel in both banks, three    buffer
+                           rounds of ``nb`` pops on every channel at once (each        section
+                           channel from its own VL): every pop held for its own
+                           settle; while one is held each other channel is served at
+                           most once, and it sees at most NUM_CH + 1 settles (ring
+                           probes on ch0 counted); MEASURED hold in cycles
 =========================  ==========================================================  ======
+
+The round-robin phase tells round robin from a fixed priority only with three channels
+(unit_buf_mgr_flight): with two, any arbiter that serves a waiting channel alternates, since
+the channel just served asks again a cycle after its answer. Results: unit_buf_mgr 54 held
+pops, worst hold 26 cycles, 2 settles counted (bound 3); unit_buf_mgr_flight 81 held pops,
+served ch2, ch0, ch1 in turn, worst 39 cycles, 3 settles (bound 4). Both pass. On a scratch
+copy of the design with the settle's pop arbiter made fixed priority (lowest channel first),
+unit_buf_mgr_flight fails: ch2 held while ch0 and ch1 are each served twice, and
+``a_pop_wait_bound`` fires.
 
 Results at this writing, on main's design: both fail with one error each, the same fault. VL 50
 goes {0} -> {0,1}; its unstarted frame b is popped on ch1 by a new-bank dispatch right after
@@ -1054,6 +1073,84 @@ copy after a reset or a tag change is delivered (R2; ``units/rx.rst`` says so).
 Not covered: descriptors faster than one per 9 cycles per channel; a host SKEW write racing a
 delivery of the same VL; the flight configuration meets the write-sweep race only in a few of
 its 16 jumps.
+
+Host stalls across a commit, commits across a loss of sync, resets under traffic
+--------------------------------------------------------------------------------
+
+Cases from ``dv/tests/gen/gen_stall_reset.py``, make fragment ``dv/tb/stall_reset.mk``.
+Environment additions: a ``host`` record may carry ``hold=<beat>:<ns>`` (the host source holds
+valid low before that beat of the frame for that long; the model judges the frame when the
+block takes its eop beat); ``commit ... synclost <t_check>`` expects FAILED code 14 read at
+t_check, nothing switched; ``opt swap_nosync n`` needs n bank swaps (probed on
+``u_dut.host_all_bank.swap``) in a cycle where the time base's ``sync_ok`` is low; ``opt
+sync_gap`` and ``sync_resume`` count integration cycles, so CC_LOG2 above 0 works (TT staging
+resumes with the first communication cycle after the INs' return); ``opt reset_at`` now also
+works with commits and the sync roles: a commit in flight at the reset is
+dropped unchecked, later commits shift with the stimulus (whole cycles), COMMIT_LEAD and
+TRANSITION are written again, the image is written in full, and the integration is measured
+afresh. During a reset grace a whole frame with a good FCS on the transmit pins, or a host
+delivery, must be one the model expected when the reset began (each once); cut frames are not
+judged. After the reset every frame is matched byte for byte against the fresh model and the
+counters are read back against it.
+
+=========================  ==========  ========================================================
+test                       config      what
+=========================  ==========  ========================================================
+tb_stall_commit            bench 10G   TT and RC frames held by the source mid-frame: across the
+                                       shadow load and COMMIT only (active bank judges: VL 7
+                                       and 6 pass at MFS 1518, not the shadow's 100) and across
+                                       the swap (new bank: VL 5 on ch1 only, VL 6 refused at
+                                       MFS 100, VL 8 admitted on ch1; second commit VL 5 back
+                                       to ch0, VL 10 TT to RC: RC frame admitted, TT refused)
+tb_commit_sync_lost        bench 10G   SC; INs stop for six cycles, sync lost at the end of the
+                                       second; a commit armed before with its point of no
+                                       return in the loss: FAILED code 14, bank 0 stays; the
+                                       next two commits after the return switch
+tb_commit_sync_return      bench 10G   SC; commit armed in the last synchronized cycle, target
+                                       eight cycles on: re-checked when sync returns, switches
+                                       on its cycle
+tb_commit_sync_frozen      bench 10G   SC; commit frozen 2.1 us before its target, sync lost at
+                                       the target's start: DONE, bank 1 active, TT on bank 1
+                                       after the return (the swap comes 8 ns before the loss,
+                                       with ``sync_ok``: with CC_LOG2 0 a loss falls only on a
+                                       cycle start)
+tb_commit_sync_frozen_mid  bench 10G   SC, CC_LOG2 1, LEAD 25 us: frozen 25.1 us before its
+                                       target, sync lost 5 us later (mid-cycle), INs back four
+                                       integration cycles after the target: the swap must land
+                                       on the target without ``sync_ok`` (one such swap
+                                       required), then a commit back
+tb_reset_tt_rc             bench 10G   reset with TT frames of VL 3 on both lines, TT, RC and BE
+                                       traffic; then reprogramming, traffic and two commits
+tb_reset_armed             bench 10G   reset 33 us before an armed commit's swap; then two
+                                       commits that switch
+tb_reset_transition        bench 10G   reset 2.6 us into a commit's TRANSITION; then two commits
+tb_reset_integrate         bench 10G   SC; reset while the first INs are in the permanence
+                                       function (before the first integration); integrates again,
+                                       MEASURED synchronized time after 30 cycles
+=========================  ==========  ========================================================
+
+Results (seeds as in ``stall_reset.mk``): tb_stall_commit, tb_commit_sync_lost,
+tb_commit_sync_return, tb_commit_sync_frozen, tb_reset_armed, tb_reset_transition and
+tb_reset_integrate pass. Two fail (``known_failures.txt``):
+
+* tb_reset_tt_rc, on one frame before its reset: a 905-byte RC frame of VL 0x0D0B on ch0
+  starts 5,239 ns into cycle 3 and is cut at 736 bytes (/E/), 170 ns before a RESERVE dispatch
+  at 6,000 ns, with no PREEMPT entry in any bank and no commit issued yet; it is sent again
+  whole. The same case without its reset and commits (same seed) shows the same cut.
+  Everything after the reset passes.
+* tb_commit_sync_frozen_mid: 7 us after the target cycle's start COMMIT_STATUS reads
+  0x00000143 (ARMED, LOCKED, FROZEN, no swap); no swap is seen for that commit at all (the
+  sync loss clears the cycle origin, so the target's cycle pulse never comes); it ends without
+  a swap before the next commit, whose swap then leaves bank 0 active, not bank 1. From the
+  loss (499.9 us) until TT dispatch resumes (639.9 us) neither channel sends an RC or BE frame;
+  the same case without its commits sends 25 BE frames a channel in that time. Later errors (TT frames at bank 0 offsets, port tx
+  counts) follow from the missing swap.
+
+Run time 8-62 s each (one core, shared build).
+
+Not covered: a commit whose point of no return meets a move still waiting for the buffer's pass
+(code 11); a reset during the image walk; the re-check itself is seen only through its outcome
+(the commit switches on its cycle), not as an event.
 
 Commit target under load; directed commit and host-interface tests
 -------------------------------------------------------------------

@@ -571,6 +571,8 @@ void km_tb_host_tx_done(int cls, double dut_ns) {
 
 void km_tb_host_tx_abort(int cls) { tb.host_cur[cls] = -1; }
 
+void km_tb_swap_seen(int sync_ok) { tb_commit_swap(sync_ok); }
+
 void km_tb_host_rx_byte(int cls, int i, int b) {
   if (i < (int)sizeof(tb.rxbuf[0])) tb.rxbuf[cls][i] = (uint8_t)b;
 }

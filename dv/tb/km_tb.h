@@ -96,6 +96,7 @@ typedef struct {
   kmm_cfg_t *load_cfg;              /* case records after 'bank n' fill bank n */
   int ncommit, active_bank;
   int regs_written;                 /* COMMIT_LEAD and TRANSITION written since the last reset */
+  int swaps, swaps_nosync, swap_nosync_min;  /* bank swaps seen; opt swap_nosync */
   tb_commit_t commit[TB_MAX_COMMIT];
   uint32_t commit_lead, transition;
   int perm_log_check, npcf;
@@ -312,6 +313,7 @@ uint32_t tb_rand(void);
 double km_tb_clock_ppm(int seed, int id);  /* -100 .. +100 ppm from the seed */
 void tb_commit_poll(void);          /* issue due commits and their status reads */
 void tb_commit_reset(uint64_t shift); /* a block reset: commits in flight end, later ones shift */
+void tb_commit_swap(int sync_ok);   /* a bank swap seen in the block */
 void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data);
 void tb_pcf_seen(int ch, int rate, const kmm_frame_t *f, double sfd_dut);
 void tb_commit_readback(void);      /* permanence log and the last commit's state */

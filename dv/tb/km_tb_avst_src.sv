@@ -22,6 +22,7 @@ module km_tb_avst_src #(
   int frame_len;
   int frame_channel;
   int pos;
+  int held;  // case-chosen stall before this beat
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,8 +41,8 @@ module km_tb_avst_src #(
           active = 1;
           pos = 0;
         end
-        if (active != 0 && pos < frame_len && km_tb_host_tx_hold(CLS, pos) == 0 &&
-            !km_tb_rand_pct(km_tb_bp(0))) begin
+        held = active != 0 ? km_tb_host_tx_hold(CLS, pos) : 0;
+        if (active != 0 && pos < frame_len && held == 0 && !km_tb_rand_pct(km_tb_bp(0))) begin
           logic [63:0] beat;
           int n;
           n = frame_len - pos < BEAT_BYTES ? frame_len - pos : BEAT_BYTES;

@@ -236,6 +236,8 @@ int tb_load_case(const char *path) {
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
       if (m->t_rel > tb.last_stim) tb.last_stim = m->t_rel;
+    } else if (!strcmp(kind, "opt") && !strcmp(a, "swap_nosync")) {
+      tb.cm.swap_nosync_min = atoi(b);
     } else if (!strcmp(kind, "opt") && !strcmp(a, "perm_log")) {
       tb.cm.perm_log_check = atoi(b);
     } else if (!strcmp(kind, "vl")) {

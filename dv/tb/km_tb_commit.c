@@ -221,6 +221,14 @@ void tb_commit_poll(void) {
   }
 }
 
+/* a bank swap in the block (tb_top probe); opt swap_nosync n: at least n without sync_ok */
+void tb_commit_swap(int sync_ok) {
+  if (tb.phase < TB_P_RUN) return;  // BANK written while disabled
+  tb.cm.swaps++;
+  if (!sync_ok) tb.cm.swaps_nosync++;
+  printf("tb: bank swap at %.0f ns (local), sync_ok %d\n", tb.now_dut, sync_ok);
+}
+
 void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
   tb_commit_state_t *cm = &tb.cm;
   if (t->kind == TB_RD_PERM_LOG) {
@@ -361,6 +369,9 @@ void tb_commit_final(void) {
   tb_cmtload_final();
   for (int i = 0; i < cm->ncommit; i++)
     if (!cm->commit[i].checked) tb_error("commit %d was never checked (run too short)", i);
+  if (cm->swaps_nosync < cm->swap_nosync_min)
+    tb_error("%d bank swaps without sync_ok, the case needs %d", cm->swaps_nosync,
+             cm->swap_nosync_min);
   if (!cm->perm_log_check) return;
   qsort(cm->pcf, (size_t)cm->npcf, sizeof(cm->pcf[0]), cmp_perm);
   uint32_t index = cm->perm_log[64];

@@ -61,6 +61,7 @@ package km_tb_dpi_pkg;
     input real dut_ns
   );
   import "DPI-C" function void km_tb_host_tx_abort(input int cls);
+  import "DPI-C" function void km_tb_swap_seen(input int sync_ok);
   import "DPI-C" function int km_tb_host_tx_hold(
     input int cls,
     input int pos

@@ -8,7 +8,7 @@
 
 static struct {
   int sync_tt;                      /* opt sync_tt: TT expectations in the sync roles */
-  int gap_from, gap_to;             /* opt sync_gap / sync_resume: cycles after t0's cycle */
+  int gap_from, gap_to;             /* opt sync_gap / sync_resume: integration cycles after t0 */
   int order_check, order_min;       /* opt order_check <min pairs of each relation> */
   int other_rate_mask;              /* opt other_rate_tt <mask>: TT after a rate change there */
   int anchored;
@@ -42,11 +42,14 @@ static int gap_on(void) { return od.gap_to > od.gap_from && od.gap_from > 0; }
 
 /* Staging stops when clique detection restarts the block (sync count 0, below SYNC_THRESHOLD);
  * STABLE rides over one such cycle (back to SYNC), SYNC restarts at the next. When the INs
- * return the block integrates in their first cycle and the walk starts with the next one. */
+ * return the block integrates in their first cycle and the walk starts with the next
+ * communication cycle. Gap cycles are integration cycles from t0's. */
 static void set_gap(void) {
   kmm_es_t *es = &tb.es;
-  es->tt_stop_at = kmm_cc_start(es, od.c0 + od.gap_from + 2);
-  es->tt_resume_at = kmm_cc_start(es, od.c0 + od.gap_to + 1);
+  int k = (int)tb.cfg.cc_log2;
+  int64_t back = (od.c0 << k) + od.gap_to + 1;  // first integration cycle after the return's
+  es->tt_stop_at = kmm_cc_start(es, od.c0) + (uint64_t)(od.gap_from + 2) * tb.cfg.ic_dur;
+  es->tt_resume_at = kmm_cc_start(es, (back + (1 << k) - 1) >> k);
 }
 
 void tb_order_tick(int cc_valid, int cc_num, long long cc_start) {
@@ -79,14 +82,14 @@ void tb_order_tick(int cc_valid, int cc_num, long long cc_start) {
     od.c0 = n0;
     tb.es.tt_from = tb.t0;
     if (gap_on()) {
-      if (tb.cfg.cc_log2 != 0) tb_error("sync_gap needs cc_log2 0");
+      int64_t ic0 = od.c0 << tb.cfg.cc_log2;  // peers count integration cycles
       for (int k = 0; k < tb.net.npeer; k++) {
         if (tb.net.peer[k].kind != KMM_PEER_SM) continue;
-        tb.net.peer[k].quiet_from = od.c0 + od.gap_from;
-        tb.net.peer[k].quiet_to = od.c0 + od.gap_to;
+        tb.net.peer[k].quiet_from = ic0 + od.gap_from;
+        tb.net.peer[k].quiet_to = ic0 + od.gap_to;
       }
-      printf("tb: peer SMs send no IN for cycles %lld..%lld\n", (long long)(od.c0 + od.gap_from),
-             (long long)(od.c0 + od.gap_to - 1));
+      printf("tb: peer SMs send no IN for integration cycles %lld..%lld\n",
+             (long long)(ic0 + od.gap_from), (long long)(ic0 + od.gap_to - 1));
     }
   }
   if (gap_on()) set_gap();

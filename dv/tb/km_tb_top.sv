@@ -317,6 +317,14 @@ module km_tb_top;
   localparam int HAVE_PROBE = 0;
 `endif
 
+`ifdef KM_TB_TIME_PATH
+  // commit swaps, with the time base's sync_ok in the swap cycle: a case can require a swap
+  // without synchronization (loss after the point of no return)
+  always @(posedge clk_core)
+    if (rst_n && u_dut.host_all_bank.swap)
+      km_tb_swap_seen(int'(probe.sync_ok));
+`endif
+
   // sampled after the edge's updates: the value the block holds for this core cycle
   real last_edge;
   always @(negedge clk_core) begin

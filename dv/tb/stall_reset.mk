@@ -1,7 +1,8 @@
 # Host frames stalled across a commit, commits across a loss of synchronization, and block
 # resets under TT and RC traffic (cases from dv/tests/gen/gen_stall_reset.py).
 TESTS += tb_stall_commit tb_commit_sync_lost tb_commit_sync_return tb_commit_sync_frozen \
-  tb_reset_tt_rc tb_reset_armed tb_reset_transition tb_reset_integrate
+  tb_commit_sync_frozen_mid tb_reset_tt_rc tb_reset_armed tb_reset_transition \
+  tb_reset_integrate
 
 run_tb_stall_commit:
 	$(call tb_run,tb_stall_commit,$(TB_BENCH),stall_commit.txt,+seed=81)
@@ -26,3 +27,6 @@ run_tb_reset_transition:
 
 run_tb_reset_integrate:
 	$(call tb_run,tb_reset_integrate,$(TB_BENCH),reset_integrate.txt,+seed=88)
+
+run_tb_commit_sync_frozen_mid:
+	$(call tb_run,tb_commit_sync_frozen_mid,$(TB_BENCH),commit_sync_frozen_mid.txt,+seed=89)

@@ -141,7 +141,7 @@ def sync_tables(c, k):
     c.vl(10, 0x0E0A, "rc", mask=3, bag=10000, jit=1000)
 
 
-def sync_commit_case(name, title, commits, cycles):
+def sync_commit_case(name, title, commits, cycles, opts=()):
     c = new_case(name, title)
     common_regs(c, ["10G", "10G"], ic_dur=IC)
     sync_regs(c)
@@ -153,6 +153,8 @@ def sync_commit_case(name, title, commits, cycles):
     sync_tables(c, 1)
     c.lines.append("bank -")
     c.lines += commits
+    for name_value in opts:
+        c.opt(*name_value)
     c.opt("bp_tx", 10)
     c.opt("host_sync", 4)
     c.opt("sync_after", 10)
@@ -190,14 +192,66 @@ def gen_sync_commits():
          f"commit {26 * IC} 0 28 ok"], 32)
 
 
+def gen_sync_frozen_mid():
+    """SC with a communication cycle of two integration cycles and LEAD 25 us: the commit is
+    frozen 25.1 us before its target and sync is lost 5 us later, at the integration cycle in
+    the middle of the cycle before the target; the INs come back four cycles after the target.
+    The commit must still land on its target (point of no return, ``units/host.rst``)."""
+    cc = 2 * IC
+    c = new_case("commit_sync_frozen_mid", "SC: sync lost mid-cycle after the point of no return")
+    common_regs(c, ["10G", "10G"], cc_log2=1, ic_dur=IC)
+    sync_regs(c)
+    c.reg("lead", 25000)
+    c.reg("commit_lead", 40000)
+    c.reg("transition", 6000)
+    # (VL, bank 0 offset, bank 1 offset, host write phase): offsets past LEAD, so each entry is
+    # staged in its own cycle, after the write
+    tt = [(1, 30000, 30000, 1000), (2, 33000, 35000, 1500), (3, 37000, 39000, 2000)]
+    for k in (0, 1):
+        if k:
+            c.lines.append("bank 1")
+        else:
+            c.lines.append("# bank 0: the initial tables")
+        for vl, off0, off1, _ in tt:
+            off = off1 if k else off0
+            c.disp(0, off, vl)
+            if not (k and vl == 3):
+                c.disp(1, off + 40, vl)
+            c.vl(vl, 0x0F00 + vl, "tt", mask=1 if (k and vl == 3) else 3)
+        c.vl(10, 0x0F0A, "rc", mask=3, bag=10000, jit=1000)
+    c.lines.append("bank -")
+    # target cycle 10 starts at 400 us (integration cycle 20): frozen at 374.9 us, sync lost at
+    # the start of integration cycle 19 (380 us); INs back in integration cycle 25, off a cycle
+    # boundary, so TT dispatch resumes with cycle 13
+    c.lines.append(f"commit {8 * cc + 5000} 1 10 ok")
+    c.lines.append(f"commit {16 * cc} 0 18 ok")
+    c.opt("swap_nosync", 1)
+    c.opt("bp_tx", 10)
+    c.opt("host_sync", 4)
+    c.opt("sync_after", 10)
+    c.opt("sync_tt", 1)
+    c.opt("sync_gap", 17)
+    c.opt("sync_resume", 25)
+    end = 22 * cc
+    for vl, _, _, phase in tt:
+        # the last frames before the loss are staged before it and due in it (held across it)
+        c.load("tt", vl, 60 + 8 * vl, cc, phase, 9 * cc + 3000)
+        c.load("tt", vl, 60 + 8 * vl, cc, 14 * cc + phase, end)
+    c.load("rc", 10, 200, 10000, 3000, end)
+    c.lines.append(f"load be 3 {PEER_HEX} 64 400 6000 {end}")
+    c.opt("run", 2 * cc)
+    c.opt("max_cycles", (end + 600000) // 2)
+    c.write()
+
+
 # ---------------------------------------------------------------- resets under traffic
 def reset_tables(c, k):
-    """Bank 0 and 1: TT VLs 1-4 on both channels (VL 4 ch1 only in bank 1, VL 2 moves 4 us),
-    RC VLs 10 and 11."""
+    """Bank 0 and 1: TT VLs 1-4 on both channels (VL 2 moves 2 us in bank 1), RC VLs 10 and 11
+    (VL 11 ch0 only, both channels in bank 1)."""
     offs = {1: 1000, 2: 6000, 3: 10000, 4: 15000}
     for vl, off in offs.items():
         if k == 1 and vl == 2:
-            off += 4000
+            off += 2000
         c.disp(0, off, vl)
         c.disp(1, off + 40, vl)
     for vl in offs:
@@ -239,7 +293,7 @@ def reset_case(name, title, reset_at, commits, cycles):
 
 def gen_resets():
     # commit cycles after a reset count whole cycles from the reset point (a)
-    r = 5 * CC + 10100  # just after the VL 3 dispatch at 10 us: TT frames on both lines
+    r = 5 * CC + 10060  # VL 3 dispatched at 10 us (ch0) and 10.04 us (ch1): both on the line
     a = r - r % CC
     reset_case("reset_tt_rc", "Block reset in the middle of TT and RC traffic", r,
                [f"commit {r + 4 * CC + 9000} 1 {a // CC + 6} ok",
@@ -280,6 +334,7 @@ def gen_reset_integrate():
 def main():
     gen_stall_commit()
     gen_sync_commits()
+    gen_sync_frozen_mid()
     gen_resets()
     gen_reset_integrate()
     return 0

@@ -811,8 +811,8 @@ module tb_buf_mgr;
       if (cyc - rr_from[ch] > rr_wait_max) rr_wait_max = cyc - rr_from[ch];
       if (rr_settles[ch] > rr_settle_max) rr_settle_max = rr_settles[ch];
       if (rr_settles[ch] > NUM_CH + 1)
-        m.err($sformatf("ch%0d pop held over %0d settles (bound %0d)", ch, rr_settles[ch],
-                        NUM_CH + 1));
+        m.err($sformatf(
+              "ch%0d pop held over %0d settles (bound %0d)", ch, rr_settles[ch], NUM_CH + 1));
       rr_passed[ch] = 0;
       for (int d = 0; d < NUM_CH; d++) begin
         if (d == ch || !rr_wait[d]) continue;
@@ -2180,7 +2180,7 @@ module tb_buf_mgr;
     rr_on = 1;
     // each channel walks the VLs from its own start, so several VLs settle in turn
     for (int k = 0; k < rounds; k++)
-      for (int ch = 0; ch < NUM_CH; ch++) tt_pop(ch, vls[(k + 3 * ch) % vls.size()], 1);
+      for (int ch = 0; ch < NUM_CH; ch++) tt_pop(ch, vls[(k+3*ch)%vls.size()], 1);
     tt_pops_wait();
     rr_on = 0;
     for (int ch = 0; ch < NUM_CH; ch++) rr_wait[ch] = 0;
@@ -2188,12 +2188,15 @@ module tb_buf_mgr;
     cycles(PASS_CYCLES);
     drain("settle round robin");
     if (rr_served != rounds * NUM_CH)
-      m.err($sformatf("settle round robin: %0d held pops served, expected %0d", rr_served,
-                      rounds * NUM_CH));
+      m.err($sformatf(
+            "settle round robin: %0d held pops served, expected %0d", rr_served, rounds * NUM_CH));
     // with every channel asking all the time, most services pass a waiting pop
     if (rr_overlap < rr_served / 2)
-      m.err($sformatf("settle round robin: only %0d of %0d services with another pop held",
-                      rr_overlap, rr_served));
+      m.err($sformatf(
+            "settle round robin: only %0d of %0d services with another pop held",
+            rr_overlap,
+            rr_served
+            ));
     $display("  settle round robin: %0d pops, order %p", rr_served, rr_order[0:11]);
     $display("MEASURED settle_hold_max = %0d cycles, %0d settles (bound %0d) over %0d held pops",
              rr_wait_max, rr_settle_max, NUM_CH + 1, rr_served);
