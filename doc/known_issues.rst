@@ -16,12 +16,6 @@ failures, not counted.
   and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
   Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
   gone.
-* tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
-  is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
-  retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
-  a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
-  goes away is the newest rule) or a testbench bank window that closes too early. The aborted
-  frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
 * tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
   the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
   (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
@@ -188,6 +182,9 @@ Weaknesses
 * ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
   (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
   case.
+* ``km_tt_sched``: a lower frame that fitted its RESERVE guard at its start is not cut if the
+  guard later moves earlier (a PCF counted in front of it, an entry of the other bank); the
+  RESERVE frame can then start late by that move (counted ``tt_late``).
 * Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
   PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
   late on a long MAC-to-pin path.

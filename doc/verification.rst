@@ -310,8 +310,10 @@ active rate); tb_tx_modes passes (24 lower frames cut on ch0, 65 on ch1); tb_tx_
 on the gap count (``known_failures.txt``); tb_phy_dead_tx and tb_sync_loss_launch stop in reset
 on ``a_stall_in_reset`` (seed 61), no verdict, as does tb_phy_dead_rx (seed 62); tb_commit,
 tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0 and tb_tx_lead_100m (LEAD 130 us in
-the 400 us cycle, commit armed) pass; tb_commit_b fails on a ch0 frame aborted without a
-PREEMPT dispatch due (``known_issues.rst``).
+the 400 us cycle, commit armed) pass; tb_commit_b failed on a ch0 frame aborted without a
+PREEMPT dispatch due: the abort for a RESERVE free-by time also took frames that had never
+crossed a PREEMPT guard (a RESERVE guard 2 ns before the projected end, after the start). With
+that abort limited to frames that crossed a PREEMPT guard since their start, tb_commit_b passes.
 
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),

@@ -187,7 +187,9 @@ has ended. The abort (``sch_txm_abort_o``, one cycle) therefore leads by the str
          ≈ x 0.344 (10G), x 0.035 (1G), x 0.0035 (100M)  shift-add, ~10 % over for buffer gaps
   abort when  rec_end + pad > guard  and  line_now + tail[rate] + stream + 32 ns >= guard
   guard = the PREEMPT free-by time, or the RESERVE one: a frame started to be cut for a PREEMPT
-          frame that then goes away (empty pop, sync loss) is cut for the reservation
+          frame that then goes away (empty pop, sync loss) is cut for the reservation; only a
+          frame that has crossed a PREEMPT guard since its start, any other fitted its RESERVE
+          guard at the start and is not cut for it
   tail = one word (MAC output slot) + /E/ /T/ + IFG (28 bytes) + 16 ns + pad = 52, 368, 3536 ns
 
 Then the stream ends, /E/ /T/ and the IFG are out and the PREEMPT frame is staged before it

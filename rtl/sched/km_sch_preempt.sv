@@ -64,14 +64,18 @@ module km_sch_preempt
   assign rem_diff = rec_end_q - line_now_i;
 
   // A frame started to be cut for a PREEMPT is cut for the RESERVE behind it if that PREEMPT
-  // frame goes away (empty pop, sync loss): the reservation still holds.
+  // frame goes away (empty pop, sync loss): the reservation still holds. A frame that never
+  // crossed a PREEMPT guard fitted its RESERVE guard at the start and is not cut for it.
   logic pre_cross;
   logic res_cross;
   logic pre_due;
   logic res_due;
+  logic rec_pre_q;  // the tracked frame has crossed a PREEMPT guard since its start
+  logic res_cut;
 
   assign pre_cross = guard_pre_i.vld && !t_ge(guard_pre_i.t, rec_end_q);
   assign res_cross = guard_res_i.vld && !t_ge(guard_res_i.t, rec_end_q);
+  assign res_cut   = res_cross && (rec_pre_q || pre_cross);
   assign pre_due   = t_ge(line_trig_q, guard_pre_i.t);
   assign res_due   = t_ge(line_trig_q, guard_res_i.t);
 
@@ -116,8 +120,8 @@ module km_sch_preempt
                    (ABORT_TAIL_NS[rate_s2_q] + LAT_W'(ABORT_EARLY_NS + STREAM_LAT_NS));
       line_trig_q <= line_now_i + tcmp_t'(lead_s3_q);
       line_tail_q <= line_now_i + tcmp_t'(ABORT_TAIL_NS[rec_rate_q]);
-      pre_overlap_q <= pre_cross || res_cross;
-      cut_due_q <= (pre_cross && pre_due) || (res_cross && res_due);
+      pre_overlap_q <= pre_cross || res_cut;
+      cut_due_q <= (pre_cross && pre_due) || (res_cut && res_due);
     end
   end
 
@@ -137,6 +141,7 @@ module km_sch_preempt
       rec_sop_q     <= 1'b0;
       rec_aborted_q <= 1'b0;
       rec_age_q     <= '0;
+      rec_pre_q     <= 1'b0;
       abort_q       <= 1'b0;
     end else begin
       abort_q <= abort_go;
@@ -148,7 +153,11 @@ module km_sch_preempt
         rec_sop_q     <= 1'b0;
         rec_aborted_q <= 1'b0;
         rec_age_q     <= '0;
+        rec_pre_q     <= 1'b0;
       end else begin
+        if (rec_vld_q && pre_cross) begin
+          rec_pre_q <= 1'b1;
+        end
         if (rec_done) begin
           rec_vld_q <= 1'b0;
         end else if (abort_go) begin
