@@ -457,7 +457,7 @@ package km_pkg;
   // km_ingress -> km_buf_mgr RX writer: end of frame; keep or free; unused cells return
   typedef struct packed {
     logic    keep;
-    km_len_t len;
+    km_len_t len;  // unused by the buffer: the RX queue takes it from km_rxdesc_t
   } km_rxw_fin_t;
 
   // km_ingress -> km_redundancy -> km_buf_mgr

@@ -131,8 +131,8 @@ field    bits    meaning
 tail     CELL_W  last cell of the chain (splice)
 ncells   5       cells of the chain (pool return)
 pool     3       pool the cells are counted in
-len      11      bytes stored: destination through SN (TX), as given at fin (RX)
-vl       VL_W    VL index (reader metadata)
+len      11      bytes stored, destination through SN (TX reader metadata); 0 for RX
+vl       VL_W    VL index (TX reader metadata); 0 for RX
 refcnt   2       replicas not yet released (TX)
 =======  ======  =============================================================
 

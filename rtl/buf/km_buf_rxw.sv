@@ -17,7 +17,9 @@ module km_buf_rxw
     input  km_beat_t        wr_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic            fin_vld_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the RX length travels in the queue entry, not here
     input  km_rxw_fin_t     fin_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // cells
     output logic            rsv_req_o,
     output km_pool_t        rsv_pool_o,
@@ -134,7 +136,6 @@ module km_buf_rxw
   logic     fin_wait_q;  // one cycle for the last word to enter the FIFO
   logic     fin_keep_q;
   logic     desc_done_q;
-  km_len_t  fin_len_q;
   km_cell_t fin_head_q;
   km_pool_t fin_pool_q;
 
@@ -144,7 +145,6 @@ module km_buf_rxw
       fin_wait_q  <= 1'b0;
       fin_keep_q  <= 1'b0;
       desc_done_q <= 1'b0;
-      fin_len_q   <= '0;
       fin_head_q  <= '0;
       fin_pool_q  <= '0;
     end else begin
@@ -153,7 +153,6 @@ module km_buf_rxw
         fin_pend_q  <= 1'b1;
         fin_wait_q  <= 1'b1;
         fin_keep_q  <= fin_i.keep;
-        fin_len_q   <= fin_i.len;
         fin_head_q  <= eng_head;
         fin_pool_q  <= rsv_pool_q;
         desc_done_q <= 1'b0;
@@ -169,12 +168,12 @@ module km_buf_rxw
 
   assign dw_req_o  = fin_pend_q && !fin_wait_q && eng_done && !desc_done_q;
   assign dw_addr_o = fin_head_q;
+  // len, vl and refcnt stay 0: only the release reads an RX descriptor (tail, ncells, pool)
   always_comb begin
     dw_data_o = '0;
     dw_data_o.tail = eng_tail;
     dw_data_o.ncells = eng_ncells;
     dw_data_o.pool = fin_pool_q;
-    dw_data_o.len = fin_len_q;
   end
   assign free_vld_o = fin_pend_q && desc_done_q && !fin_keep_q;
   assign busy_o = fin_pend_q || fin_vld_i;
