@@ -213,10 +213,13 @@ Weaknesses
   (deliver-all if either bank sets it, the smaller SKEW_MAX), because the descriptor carries no
   bank; a redundant copy can be delivered for a VL that leaves deliver-all.
 * Commit: the image walk takes about 7 core cycles per word (about 72 µs in flight with empty
-  tables). Only the buffer reports pending old-bank work before the retired bank is released;
-  the scheduler's frames staged before the swap, the ingress windows of the old bank and the
-  second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
-  armed without sync holds its swap until sync returns or its target passes (code 14).
+  tables). The release of the retired bank waits for the buffer's settle pass and for the
+  schedulers' old-bank TT entries (``units/host.rst``); no test holds an old-bank entry past
+  TRANSITION, so the wait is shown only by the checker ``a_old_bank_kept``. Ingress windows and
+  rule sets of the old bank are register copies, and the second receive adapter closes with
+  TRANSITION; a TRANSITION shorter than the network delay plus a maximum frame at the slowest
+  rate is not refused. A commit that stays armed without sync holds its swap until sync returns
+  or its target passes (code 14).
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
   nanoseconds. Fault hypothesis limits of integration and selection: a master that claims more
   configured membership bits than the good source wins (one vote cannot expose a plausible

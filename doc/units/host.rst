@@ -106,9 +106,31 @@ cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, be
 sync lost               no swap without ``sync_ok`` unless FROZEN; a new cycle origin when sync
                         returns is a jump (re-check, code 11 if the lead is lost)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
-done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
-                        (now the shadow) unlocks; DONE and COMMIT_DONE
+done                    TRANSITION over, ``settle_busy`` low (buffer, below) and ``old_busy`` low
+                        (schedulers, below): the retired bank (now the shadow) unlocks; DONE and
+                        COMMIT_DONE
 ======================  ===========================================================================
+
+Old-bank use at the end of TRANSITION. The release lets the host rewrite the retired bank, so
+it waits for every unit that can still need it; each report is a register, ORed here:
+
+==============  ===============================================================================
+unit            holds an old-bank operation after the swap?
+==============  ===============================================================================
+km_buf_mgr      yes: the settle pass of the rings (``settle_busy``)
+km_tt_sched     yes: a TT entry of the old bank still walked, popped or held, which goes at
+                that bank's rate (``held.bank``); ``old_busy``, ORed over the channels, is high
+                while one is, with no commit armed. A staged frame's rate is in its stream meta
+                and launch entry once it starts, so nothing after that reads the bank
+km_rc_shaper    no: BAG and rc_depth are read from the active bank in each access's read cycle
+                and the data registered there; no read after the swap addresses the old bank
+km_ingress      no: the old bank is read only while ``transition`` (the lookup at sop, data
+                registered at once); rule sets and window registers are copies that live on
+                after the release without reading the bank
+km_redundancy   no: reads both banks' rules per descriptor only while ``transition``
+km_sch_walk     no RAM read: cycles after the swap read the active bank; an old entry still
+                presented is covered by ``old_busy``
+==============  ===============================================================================
 
 Image order (each word CRC'd as four bytes, least significant first):
 
@@ -151,9 +173,8 @@ Built: everything above. Not built or not covered:
 * A ``cc_num`` jump after the point of no return still re-checks and may fail the commit: the
   new bank's frames staged before it are the scheduler's, and the buffer's undo pass cleans
   their copies (the time base moved, so those dispatches are off anyway).
-* Only the buffer reports pending old-bank work (``settle_busy``). Other old-bank use after the
-  swap (the scheduler's frames staged before it, ingress windows of the old bank, the second
-  receive adapter) is expected to end within TRANSITION; it is not reported or checked.
+* A TRANSITION shorter than the network delay plus the longest frame at the slowest rate ends
+  the old adapter's receive and the old rule sets early (``units/rx.rst``); it is not checked.
 
 No unit test in the suite covers the commit yet. A private smoke run (both configurations, with
 assertions) passed: two good commits with the swap on the named cycle, rates switched and

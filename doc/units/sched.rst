@@ -247,7 +247,10 @@ Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at t
 ``meta.hold`` set for TT. A TT frame takes the rate of its entry's bank (kept in the held
 entry) for its tag, launch adapter, line time and margin: while that bank is armed its rate
 (``host_sch_rate_next_i``), so it waits on the new adapter while the old one drains [T7]; once
-that bank is active, the active rate, also when the next commit has armed in between. PCF
+that bank is active, the active rate, also when the next commit has armed in between. While a
+TT entry of the retired bank is still walked, popped or held (no commit armed), the registered
+``sch_host_old_busy_o`` holds that bank's release (``units/host.rst``), so the next commit cannot
+arm on it and change the rate it goes at. PCF
 meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1

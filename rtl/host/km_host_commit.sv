@@ -22,6 +22,8 @@ module km_host_commit
     input  logic              [      31:0] tb_rdata_i,
     // buffer settle pass: a new epoch (arm, target move) and the release wait for it
     input  logic                           settle_busy_i,
+    // schedulers: a TT entry of the retired bank is still walked, staged or held
+    input  logic                           old_busy_i,
     output km_bank_t                       bank_o,
     output logic                           shadow_locked_o,
     output km_commit_status_t              status_o,
@@ -676,8 +678,9 @@ module km_host_commit
     else trans_over_q <= !swap_hit && !swap_q && km_time_ge(time_i.ns, km_ns_t'(trans_end_q));
   end
 
-  // the retired bank is released once no settle of its frames is pending
-  assign trans_done = state_q == ST_TRANS && trans_over_q && !settle_busy_i;
+  // the retired bank is released once no settle of its frames is pending and no scheduler
+  // holds one of its entries
+  assign trans_done = state_q == ST_TRANS && trans_over_q && !settle_busy_i && !old_busy_i;
 
   // ---------------------------------------------------------------- status and interrupts
   assign fail_image = state_q == ST_DRAIN && state_nxt == ST_IDLE;

@@ -42,6 +42,7 @@ module km_host_if
     input  km_tbus_rsp_t                 all_host_tbus_i,         // OR of every owner's response
     input  logic                         buf_host_init_done_i,    // tables cleared after reset
     input  logic                         buf_host_settle_busy_i,  // commit settle pass runs
+    input  logic                         sch_host_old_busy_i,     // retired-bank TT entry held
     // status
     input  km_time_t                     time_all_time_i,
     input  km_sync_status_t              sync_all_status_i,
@@ -196,6 +197,7 @@ module km_host_if
       .tb_timeout_i   (cmt_tb_timeout),
       .tb_rdata_i     (cmt_tb_rdata),
       .settle_busy_i  (buf_host_settle_busy_i),
+      .old_busy_i     (sch_host_old_busy_i),
       .bank_o         (host_all_bank_o),
       .shadow_locked_o(shadow_locked),
       .status_o       (commit_status),

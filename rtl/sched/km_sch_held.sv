@@ -22,7 +22,9 @@ module km_sch_held
     output km_sch_pkg::tcmp_t g_all_t_o,
     // PCF entries, one cycle behind the list: their line time comes before a later guard
     output logic [HELD_N-1:0] pcf_vld_o,
-    output km_sch_pkg::tcmp_t [HELD_N-1:0] pcf_t_o
+    output km_sch_pkg::tcmp_t [HELD_N-1:0] pcf_t_o,
+    // per bank: a TT entry of that bank is held (the release of a retired bank waits for it)
+    output logic [1:0] tt_bank_o
 );
 
   import km_sch_pkg::*;
@@ -172,5 +174,14 @@ module km_sch_held
 
   assign pcf_vld_o = pcf_vld_q;
   assign pcf_t_o   = pcf_t_q;
+
+  always_comb begin
+    tt_bank_o = '0;
+    for (int i = 0; i < HELD_N; i++) begin
+      if (vld_q[i] && !ent_q[i].is_pcf) begin
+        tt_bank_o[ent_q[i].bank] = 1'b1;
+      end
+    end
+  end
 
 endmodule

@@ -49,7 +49,9 @@ module km_tt_sched
     // PHY interface
     input  logic           [FIFO_FILL_W-1:0]               phy_sch_fill_i,
     output logic           [NUM_ADAPTER-1:0][LAUNCH_W-1:0] sch_phy_launch_gray_o,
-    output km_port_evt_t                                   sch_sta_evt_o
+    output km_port_evt_t                                   sch_sta_evt_o,
+    // a TT entry of the retired bank is still walked, staged or held
+    output logic                                           sch_host_old_busy_o
 );
   import km_sch_pkg::*;
 
@@ -259,6 +261,7 @@ module km_tt_sched
   guard_t held_all;
   logic [HELD_N-1:0] held_pcf_vld;
   tcmp_t [HELD_N-1:0] held_pcf_t;
+  logic [1:0] held_tt_bank;
 
   km_sch_held #(
       .HELD_N(HELD_N)
@@ -278,8 +281,28 @@ module km_tt_sched
       .g_all_vld_o(held_all.vld),
       .g_all_t_o  (held_all.t),
       .pcf_vld_o  (held_pcf_vld),
-      .pcf_t_o    (held_pcf_t)
+      .pcf_t_o    (held_pcf_t),
+      .tt_bank_o  (held_tt_bank)
   );
+
+  // A TT entry of a bank that is neither active nor armed is of the retired bank: it still needs
+  // that bank's rate (held.bank), so the bank is not released to the host before it has left.
+  // Registered: the commit reads it only in TRANSITION, two cycles or more after the swap.
+  logic old_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_busy_q <= 1'b0;
+    end else begin
+      old_busy_q <= !host_all_bank_i.armed &&
+                    (held_tt_bank[!host_all_bank_i.active] ||
+                     (pend_vld && pend_bank_q != host_all_bank_i.active) ||
+                     (ins_vld_q && !ins_q.is_pcf && ins_q.bank != host_all_bank_i.active) ||
+                     (ent_vld && ent_bank != host_all_bank_i.active));
+    end
+  end
+
+  assign sch_host_old_busy_o = old_busy_q;
 
   // A TT frame goes at the rate of its entry's bank: of the armed bank, to the new adapter, so
   // it can wait there for its launch while the old adapter drains [T7]; once that bank is

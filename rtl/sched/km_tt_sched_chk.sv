@@ -47,6 +47,7 @@ module km_tt_sched_chk
     input tcmp_t                             now,
     input logic       [  NUM_RATE-1:0][15:0] launch_comp,
     input logic                              held_is_pcf,
+    input logic                              held_bank,
     input logic       [          63:0]       held_tc,
     input tcmp_t                             launch_t,
     input logic       [PCF_WAIT_W-1:0]       pcf_wait
@@ -318,6 +319,12 @@ module km_tt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (rq_wr_q - rq_rd_q) <= (RQ_W + 1)'(RQ_N))
   else $error("km_tt_sched: more staged TT frames than the checker tracks");
 
+  // a retired bank is released only after its last TT frame has left the held list
+  a_old_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    go_held && !held_is_pcf && held_bank != bank.active |-> bank.armed || bank.transition)
+  else $error("km_tt_sched: TT frame of the retired bank sent after its release");
+
   c_tt_rate_next :
   cover property (@(posedge clk) disable iff (!rst_n) tt_sop && sch_txm_meta_o.rate != rate);
 
@@ -369,6 +376,7 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .now                (now),
     .launch_comp        (host_all_regs_i.launch_comp),
     .held_is_pcf        (held.is_pcf),
+    .held_bank          (held.bank),
     .held_tc            (held.pcf.tc),
     .launch_t           (launch_t),
     .pcf_wait           (pcf_wait)

@@ -127,6 +127,7 @@ module km_top
   km_tbus_rsp_t                        buf_host_tbus;
   logic                                buf_host_init_done;
   logic                                buf_host_settle_busy;
+  logic            [       NUM_CH-1:0] sch_host_old_busy;
   km_tbus_rsp_t                        shp_host_tbus;
   km_tbus_rsp_t                        red_host_tbus;
   km_tbus_rsp_t                        sync_host_tbus;
@@ -353,6 +354,7 @@ module km_top
     .all_host_tbus_i  (all_host_tbus),
     .buf_host_init_done_i(buf_host_init_done),
     .buf_host_settle_busy_i(buf_host_settle_busy),
+    .sch_host_old_busy_i   (|sch_host_old_busy),
     .time_all_time_i  (time_all_time),
     .sync_all_status_i(sync_all_status),
     .all_host_irq_i   (all_host_irq)
@@ -535,7 +537,8 @@ module km_top
       .txm_all_done_i         (txm_all_done[c]),
       .phy_sch_fill_i         (phy_sch_fill[c]),
       .sch_phy_launch_gray_o  (sch_phy_launch_gray[c]),
-      .sch_sta_evt_o          (sch_sta_evt[c])
+      .sch_sta_evt_o          (sch_sta_evt[c]),
+      .sch_host_old_busy_o    (sch_host_old_busy[c])
     );
 
     km_tx_mac #(
