@@ -10,12 +10,13 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
-  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
-  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
-  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
-  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
-  gone.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.7 / 92.2 / 93.1 %; the
+  one error is ch1 ``tt_empty`` 80 against the model's 79. Diagnosed as the testbench's: the
+  block's 80 misses are the model's 79 plus one empty slot (VL 4, dispatch 4,326,909 ns) staged
+  after the counter readback began. The testbench stops advancing the model at the readback
+  start (free role, no quiet-line wait) and allows extra ``tt_empty`` only for the slots before
+  traffic, from the initial tables (none on ch1). The RESERVE frame 258.7 ns late at 2.825 ms
+  of earlier runs does not occur on the current design.
 * tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
   the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
   (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
