@@ -183,6 +183,11 @@ Weaknesses
 * ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
   (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
   case.
+* ``km_sch_walk`` (found by reading, no test produces it): an entry of the cycle before a
+  commit's target that is still waiting to be staged at the swap (held list full or a pop in
+  flight since its staging time) is fetched again, as after a failed commit, from the new
+  bank at the same index of the old cycle; the refetch rule cannot tell a swap from a commit
+  that left while armed.
 * ``km_tt_sched``: a lower frame that fitted its RESERVE guard at its start is not cut if the
   guard later moves earlier (a PCF counted in front of it, an entry of the other bank); the
   RESERVE frame can then start late by that move (counted ``tt_late``).
