@@ -118,10 +118,10 @@ it waits for every unit that can still need it; each report is a register, ORed 
 unit            holds an old-bank operation after the swap?
 ==============  ===============================================================================
 km_buf_mgr      yes: the settle pass of the rings (``settle_busy``)
-km_tt_sched     yes: a TT entry of the old bank still walked, popped or held, which goes at
-                that bank's rate (``held.bank``); ``old_busy``, ORed over the channels, is high
-                while one is, with no commit armed. A staged frame's rate is in its stream meta
-                and launch entry once it starts, so nothing after that reads the bank
+km_tt_sched     yes: a TT entry of the old bank still walked, popped or held; it goes at the
+                next-bank rate (``held.bank`` not active), which the next arming would change.
+                ``old_busy``, ORed over the channels, is high while one is, with no commit
+                armed. Once the frame starts, its rate is in its stream meta and launch entry
 km_rc_shaper    no: BAG and rc_depth are read from the active bank in each access's read cycle
                 and the data registered there; no read after the swap addresses the old bank
 km_ingress      no: the old bank is read only while ``transition`` (the lookup at sop, data

@@ -285,9 +285,10 @@ module km_tt_sched
       .tt_bank_o  (held_tt_bank)
   );
 
-  // A TT entry of a bank that is neither active nor armed is of the retired bank: it still needs
-  // that bank's rate (held.bank), so the bank is not released to the host before it has left.
-  // Registered: the commit reads it only in TRANSITION, two cycles or more after the swap.
+  // A TT entry of a bank that is neither active nor armed is of the retired bank. Its rate is
+  // host_sch_rate_next_i (held.bank not active), which the next arming would change, so the
+  // bank is not released before the entry has left. Registered: the commit reads it only in
+  // TRANSITION, two cycles or more after the swap.
   logic old_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
