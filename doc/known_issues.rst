@@ -10,18 +10,13 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
-  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
-  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
-  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
-  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
-  gone.
-* tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
-  is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
-  retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
-  a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
-  goes away is the newest rule) or a testbench bank window that closes too early. The aborted
-  frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.7 / 92.2 / 93.1 %; the
+  one error is ch1 ``tt_empty`` 80 against the model's 79. Diagnosed as the testbench's: the
+  block's 80 misses are the model's 79 plus one empty slot (VL 4, dispatch 4,326,909 ns) staged
+  after the counter readback began. The testbench stops advancing the model at the readback
+  start (free role, no quiet-line wait) and allows extra ``tt_empty`` only for the slots before
+  traffic, from the initial tables (none on ch1). The RESERVE frame 258.7 ns late at 2.825 ms
+  of earlier runs does not occur on the current design.
 * tb_reset_tt_rc: before its reset and before any commit, a 905-byte RC frame of VL 0x0D0B on
   ch0 starts 5,239 ns into a cycle and is cut at 736 bytes (/E/, counted ``abort``) 170 ns
   before a RESERVE dispatch at 6,000 ns; no bank of the case has a PREEMPT entry. The frame is
@@ -203,6 +198,14 @@ Weaknesses
 * ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
   (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
   case.
+* ``km_sch_walk`` (found by reading, no test produces it): an entry of the cycle before a
+  commit's target that is still waiting to be staged at the swap (held list full or a pop in
+  flight since its staging time) is fetched again, as after a failed commit, from the new
+  bank at the same index of the old cycle; the refetch rule cannot tell a swap from a commit
+  that left while armed.
+* ``km_tt_sched``: a lower frame that fitted its RESERVE guard at its start is not cut if the
+  guard later moves earlier (a PCF counted in front of it, an entry of the other bank); the
+  RESERVE frame can then start late by that move (counted ``tt_late``).
 * Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
   PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
   late on a long MAC-to-pin path.
@@ -231,10 +234,13 @@ Weaknesses
   (deliver-all if either bank sets it, the smaller SKEW_MAX), because the descriptor carries no
   bank; a redundant copy can be delivered for a VL that leaves deliver-all.
 * Commit: the image walk takes about 7 core cycles per word (about 72 µs in flight with empty
-  tables). Only the buffer reports pending old-bank work before the retired bank is released;
-  the scheduler's frames staged before the swap, the ingress windows of the old bank and the
-  second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
-  armed without sync holds its swap until sync returns or its target passes (code 14).
+  tables). The release of the retired bank waits for the buffer's settle pass and for the
+  schedulers' old-bank TT entries (``units/host.rst``); no test holds an old-bank entry past
+  TRANSITION, so the wait is shown only by the checker ``a_old_bank_kept``. Ingress windows and
+  rule sets of the old bank are register copies, and the second receive adapter closes with
+  TRANSITION; a TRANSITION shorter than the network delay plus a maximum frame at the slowest
+  rate is not refused. A commit that stays armed without sync holds its swap until sync returns
+  or its target passes (code 14).
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
   nanoseconds. Fault hypothesis limits of integration and selection: a master that claims more
   configured membership bits than the good source wins (one vote cannot expose a plausible

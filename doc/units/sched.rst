@@ -187,7 +187,9 @@ has ended. The abort (``sch_txm_abort_o``, one cycle) therefore leads by the str
          ≈ x 0.344 (10G), x 0.035 (1G), x 0.0035 (100M)  shift-add, ~10 % over for buffer gaps
   abort when  rec_end + pad > guard  and  line_now + tail[rate] + stream + 32 ns >= guard
   guard = the PREEMPT free-by time, or the RESERVE one: a frame started to be cut for a PREEMPT
-          frame that then goes away (empty pop, sync loss) is cut for the reservation
+          frame that then goes away (empty pop, sync loss) is cut for the reservation; only a
+          frame that has crossed a PREEMPT guard since its start, any other fitted its RESERVE
+          guard at the start and is not cut for it
   tail = one word (MAC output slot) + /E/ /T/ + IFG (28 bytes) + 16 ns + pad = 52, 368, 3536 ns
 
 Then the stream ends, /E/ /T/ and the IFG are out and the PREEMPT frame is staged before it
@@ -245,7 +247,10 @@ Streams. Buffer beats pass to the MAC with ``meta.rate`` = the rate sampled at t
 ``meta.hold`` set for TT. A TT frame takes the rate of its entry's bank (kept in the held
 entry) for its tag, launch adapter, line time and margin: while that bank is armed its rate
 (``host_sch_rate_next_i``), so it waits on the new adapter while the old one drains [T7]; once
-that bank is active, the active rate, also when the next commit has armed in between. PCF
+that bank is active, the active rate, also when the next commit has armed in between. While a
+TT entry of the retired bank is still walked, popped or held (no commit armed), the registered
+``sch_host_old_busy_o`` holds that bank's release (``units/host.rst``), so the next commit cannot
+arm on it and change the rate it goes at. PCF
 meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
