@@ -63,13 +63,13 @@ run that exercises the case; "none yet" means no such test exists today (listed 
      - A straddling old-rate frame keeps the MAC on the old FIFO; the offset-0 TT frame of the
        new rate cannot be pre-staged.
      - Rate mux switches at a frame boundary; the old adapter drains its own FIFO.
-     - tb_tx_rate (fails: two BE copies lost uncounted, see known issues), tb_commit (rate changes)
+     - tb_tx_rate (failed on two BE copies lost uncounted; fixed, passes), tb_commit (rate changes)
    * - T8
      - M
      - A 1,518-byte frame at 1 Gbit/s never fits 9.3 µs gaps (blocked for ever) or is aborted
        every cycle.
      - HOL_TIMEOUT drop, counted; an aborted frame restarts only under the reservation rule.
-     - tb_tx_modes, tb_tx_hol (fails: one TT frame 27 ns late, see known issues), unit_tt_sched
+     - tb_tx_modes, tb_tx_hol (failed on one TT frame 27 ns late; fixed, passes), unit_tt_sched
    * - T9
      - M
      - PAUSE on one channel fills the shared BE pool and blocks BE on the other; one VL fills the

@@ -377,15 +377,11 @@ tb_commit_early   bench 10G   six commits from the first cycle after enable,   T
                   + 1G        COMMIT_LEAD just lowered from its reset value
 ================  ==========  ===============================================  ==============
 
-Results on the working tree of this writing: tb_rx_babble, tb_rx_sn, tb_rx_err, tb_pcf_order
-and tb_commit pass. tb_commit_b fails: the scheduler's own ``a_guard`` assertion (a lower frame
-started inside a reservation guard) fires on ch0 at 1,035.6 us, 11.5 us into cycle 51, the first
-cycle of bank 0 (reservation) after two of bank 2 (shuffling), two cycles after a late commit.
-tb_commit_early fails: the first four commits (targets 22.9 us ahead at arming against a
-COMMIT_LEAD of 18 us; likewise with 100 ns) end with COMMIT_STATUS code 10 (late). In single
-commits written 29 us after the COMMIT_LEAD write, a target 180 us after that write was refused
-and one 220 us after it armed and switched: the arm check acts as if COMMIT_LEAD still held its
-reset value (200 us) for that long.
+Results at the first writing of this section: tb_rx_babble, tb_rx_sn, tb_rx_err, tb_pcf_order
+and tb_commit passed; tb_commit_b failed on the scheduler's ``a_guard`` assertion and
+tb_commit_early on four commits refused as late (COMMIT_LEAD read as its reset value). Both were
+fixed and pass on the current design (``make run_tb_commit_b run_tb_commit_early``); the
+current state of every test is ``make test``'s summary and ``known_failures.txt``.
 
 Not covered here: CS/CA and the SM role in the permanence log (INs only), two PCFs of one
 channel and type resident together, deliver-all and VL changes of receive fields across a
