@@ -15,6 +15,7 @@ Kintamani-MAC
    units/time
    units/sync
    units/stats
+   units/ram
    verification
    design_review
    known_issues
