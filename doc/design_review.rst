@@ -497,3 +497,122 @@ TT VL that moves from ch0 to ch1, F a frame of v not started.
      - Already in the RTL: ``settle_busy`` includes the step's own cycle, and km_host_commit and
        the buffer share the core clock. Asserted.
      - ``a_steps_per_pass``, ``a_epoch_between_passes``
+
+RAM mapping
+-----------
+
+The RAM mapping plan for ASAP7 (``units/ram.rst``) was reviewed before any of it was built.
+Its fixes are in the plan, not yet in the RTL, so every test below is planned. Flight
+figures unless marked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 4 40 35 16
+
+   * - id
+     - sev
+     - failing case
+     - fix, or why none
+     - covered by
+   * - M1
+     - C
+     - A lookup queued at the shared VL table with transition = 1 is read after TRANSITION
+       ends and the retired bank unlocks; a table write lands first, and a TT frame is judged
+       on a rule set neither bank held (the same after a direct BANK write).
+     - ``vlt_old_busy`` (a queued or in-slot request with transition = 1 or a stale active
+       bank) holds done in km_host_commit, and after a BANK write holds shadow VL writes; at
+       most VLT_LAT cycles.
+     - planned: tb_vlt_unlock (lookup queued at the end of TRANSITION, shadow write the cycle
+       after; the same after a BANK write), an assertion in km_host_commit_chk
+   * - M2
+     - M
+     - Free-list pops at one per 2 cycles, fewer after TX link reads, against 0.835 a cycle:
+       two cells per minimum frame on three receivers and three host writers; the spare FIFO
+       empties in about 24 cycles and host writers wait.
+     - Two free lists, each head registered, popped alternately: one pop a cycle with 2-cycle
+       loops; splices join the shorter list; host writers' wait stated, RX writers never wait
+       (asserted).
+     - planned: tb_buf_min_frames (65-byte host frames at one beat a cycle on three writers,
+       10G minimum frames on three receivers)
+   * - M3
+     - –
+     - A splice while a pop is pending leaves a cell both handed out and on the list.
+     - Not a fault: the splice is a tail append, writing only ``link[tail]`` and the tail; a
+       list pops only with two cells, so the popped cell is not the tail, and the head loads
+       only from the pop. Asserted.
+     - planned: an assertion in km_buf_cells_chk (no link write to a pending pop's cell)
+   * - M4
+     - M
+     - Release budget without frees: six frees at minimum frames hold the pipe 4 cycles each,
+       27 of 33.6 cycles, 35.4 to 36.6 in a post-swap pass with adds.
+     - The splice goes to a two-entry queue and the pipe goes on: a free costs 2 cycles; 24.6
+       of 33.6.
+     - planned: tb_buf_release_load (minimum frames, every release a free, during a post-swap
+       pass)
+   * - M5
+     - M
+     - A settle grows to 14 to 20 cycles; a triggered pop waits NUM_CH + 1 settles (160 ns)
+       against the 126 ns code-16 LEAD minimum; an nb pop in a commit makes the TT frame 50 ns
+       or more late.
+     - SETTLE_MAX = 17 + NUM_CH, asserted per settle; the code-16 minimum counts
+       (NUM_CH + 1) × SETTLE_MAX: flight 274 / 388 / 1,540 ns, bench 228 / 342 / 1,494 ns.
+     - planned: tb_commit_lead_min (LEAD at the new minimum, nb pop triggered while armed,
+       start within 16 ns), the bound in km_buf_settle_chk
+   * - M6
+     - C
+     - km_fifo_sync: a push bypasses into the output stage while a storage read is in flight
+       and lands beside or over the older word; the checker sees no fault.
+     - Bypass only with the storage empty and no read in flight; the checker compares every
+       popped word with a reference queue.
+     - planned: unit_fifo_sync (random push and pop on fixed seeds, pushes during a refill),
+       the order check at every instance
+   * - M7
+     - M
+     - Under a fold a read and a write of one row meet often (a pop of cell 4r+1, a link write
+       to 4r+2); the platform states no behaviour, and its fakeregfile Verilog model does not
+       match the LEF pins.
+     - A one-row write buffer in each folded instance: the macro never sees a read and write
+       of one row in a cycle; reads take the buffered bits. Asserted and covered.
+     - planned: unit_ram_1r1w_fold (same-row other-slot and same-slot accesses against the
+       flop model), tb_be_loop_asap7 (the model gives X on a collision)
+   * - M8
+     - m
+     - Two-entry result FIFO: with 2-word frames at s0 = t, t + 3, t + 6, the third result
+       lands on the edge the first is popped.
+     - Three entries.
+     - planned: tb_vlt_burst (2-word frames after a start wait on every channel), the no-push-
+       when-full assertion
+   * - M9
+     - m
+     - Sops 2 cycles apart after a start wait fill the slots from 13 to 23: the JIT read-back
+       waits 11 cycles, not 3 × NUM_CH = 9, ack at 13.
+     - Bound 4 × NUM_CH − 1 (bench 7), ack below TBUS_TIMEOUT (16) asserted; premise text
+       corrected.
+     - planned: tb_vlt_burst with JIT reads during the burst
+   * - M10
+     - m
+     - The commit walk's 72 µs rises by up to 11 cycles on each of 1,024 JIT words.
+     - Walk figure up to 95 µs flight, about 6 µs bench, for ``units/host.rst``.
+     - planned: tb_commit, walk time measured against the figure (bench)
+   * - M11
+     - m
+     - The single-port mappings are not the rule's least area: TX queue links, VL counters,
+       BAG and depth are smaller on folded regfiles (about 7,630 µm² in flight, 727 in bench).
+     - km_ram_1p may tile onto fakeregfile under the same rule; tables and totals corrected
+       (391 macros, 291,488 µm²; bench 47, 24,664 µm²).
+     - planned: ``make synth`` macro count and area against the plan's table
+   * - M12
+     - m
+     - Release forwarding distance unstated: a forward moved to s2 misses a release of the
+       same descriptor issued 2 cycles earlier, and the frame never frees.
+     - Stated: s1 compares with the previous cycle's write-back and registers the word into
+       s2; no other write-back comes between.
+     - planned: a cover of one descriptor released twice 2 cycles apart, in
+       tb_buf_release_load
+   * - M13
+     - m
+     - Stale figures: 13 cycles per settle, about 100 ns, pass times; the retire lag's mirror
+       in km_host_imgchk; the time-base diagram said to show one add (it shows two of three).
+     - Figures recomputed with SETTLE_MAX (passes 2.7 / 41 µs); the lag stays 128 ns (SFD to
+       compare 40 to 50 ns, 12 ns more); the diagram gets its third part.
+     - planned: the km_buf_settle_chk bound in every run; documents with the RTL
