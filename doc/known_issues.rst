@@ -22,15 +22,6 @@ failures, not counted.
   a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
   goes away is the newest rule) or a testbench bank window that closes too early. The aborted
   frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
-* tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
-  the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
-  (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
-  (-16.0 to -303.8 ns). The start is inside the launch bound; the window looks like the
-  model's (a SHUFFLE window after a cut frame's rest), not diagnosed.
-* tb_tx_bag_commit (seed from tx_line.mk; passed on the scheduler's branch earlier this round):
-  on the final design two RC frames of 305 bytes, one per channel, leave later than their jitter
-  bound at 2.103 ms. Not diagnosed (the last scheduler and commit changes landed after its last
-  pass).
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
   back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
   worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit

@@ -191,7 +191,6 @@ typedef struct {
   kmm_ring_t ring[KMM_MAX_CH][KMM_MAX_VL];
   uint64_t rc_elig[KMM_MAX_VL];
   int rc_elig_valid[KMM_MAX_VL];
-  uint32_t rc_bag[KMM_MAX_VL];      /* BAG the eligibility was paced with */
   uint64_t rc_jitter_max;           /* latest-start bound after eligibility */
   uint64_t stage_done_until[KMM_MAX_CH];  /* dispatch times up to this have been staged */
   uint64_t tt_from;                 /* no dispatch before this (enable time + margin) */

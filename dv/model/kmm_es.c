@@ -233,15 +233,14 @@ static int tt_room(const kmm_es_t *es, int ch) {
   return n < es->cfg.ref_limit[ch][KMM_CLS_TT];
 }
 
-/* RC eligibility: previous eligibility + BAG, or at arrival when the pacing state was computed
- * with another BAG (a commit changed it: the shaper restarts the VL). */
+/* RC eligibility: previous eligibility + the BAG in force, or the arrival if later; a BAG that a
+ * commit changed applies from the last release (units/sched.rst, km_rc_shaper). */
 static uint64_t rc_pace(kmm_es_t *es, int v, uint32_t bag, uint64_t t) {
   uint64_t elig = t;
-  if (es->rc_elig_valid[v] && es->rc_bag[v] == bag && es->rc_elig[v] + bag > elig)
+  if (es->rc_elig_valid[v] && es->rc_elig[v] + bag > elig)
     elig = es->rc_elig[v] + bag;
   es->rc_elig[v] = elig;
   es->rc_elig_valid[v] = 1;
-  es->rc_bag[v] = bag;
   return elig;
 }
 

@@ -68,7 +68,7 @@ void kmm_tt_launch(kmm_es_t *es, int ch, int rate, const kmm_txexp_t *e, double 
     x->lo = (earliest > d ? earliest : d) - bound;  // at most a maximum frame behind [T8]
     x->hi = (lower || l->pushed) && l->free + stream > d
                 ? d + kmm_line_ns(rate, KMM_MAX_FRAME) + bound
-                : l->free + margin + bound;
+                : (l->free + stream + margin > d ? l->free + stream + margin : d) + bound;
   } else if (l->cls == KMM_CLS_TT && !l->pushed) {  // the schedule's own overlap
     x->lo = earliest - bound;
     x->hi = l->free + pad + bound;
