@@ -10,18 +10,27 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
-  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
-  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
-  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
-  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
-  gone.
-* tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
-  is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
-  retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
-  a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
-  goes away is the newest rule) or a testbench bank window that closes too early. The aborted
-  frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.7 / 92.2 / 93.1 %; the
+  one error is ch1 ``tt_empty`` 80 against the model's 79. Diagnosed as the testbench's: the
+  block's 80 misses are the model's 79 plus one empty slot (VL 4, dispatch 4,326,909 ns) staged
+  after the counter readback began. The testbench stops advancing the model at the readback
+  start (free role, no quiet-line wait) and allows extra ``tt_empty`` only for the slots before
+  traffic, from the initial tables (none on ch1). The RESERVE frame 258.7 ns late at 2.825 ms
+  of earlier runs does not occur on the current design.
+* tb_reset_tt_rc: before its reset and before any commit, a 905-byte RC frame of VL 0x0D0B on
+  ch0 starts 5,239 ns into a cycle and is cut at 736 bytes (/E/, counted ``abort``) 170 ns
+  before a RESERVE dispatch at 6,000 ns; no bank of the case has a PREEMPT entry. The frame is
+  sent again whole. The case without its reset and commits (same seed) cuts the same frame, so
+  the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
+  after the reset (frames, counters, two commits) passes.
+* tb_commit_sync_frozen_mid: a commit frozen (past its point of no return) does not land on its
+  target when sync is lost between the point and the target: the restart clears the cycle
+  origin (``units/time.rst``), so the target's cycle pulse never comes; COMMIT_STATUS reads
+  ARMED, LOCKED, FROZEN 7 us after the target's start, and the commit ends later without a
+  swap. While it waits, neither channel sends an RC or BE frame for the whole loss (140 µs);
+  without the commit the same case keeps sending BE. The specification promises the swap on
+  the target from the point of no return on (``units/host.rst``); a loss at the target's own
+  start (CC_LOG2 0, tb_commit_sync_frozen) swaps on time, with ``sync_ok`` still high.
 * tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
   back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
   worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
@@ -29,19 +38,22 @@ failures, not counted.
   after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
   break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
-* formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
-  in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
-  case pass) and was stopped with the work; an undecided proof is a failure. ``prove_rest``
-  (guards, rising free-by lemma, count, head, no loss or duplication, with the list shape
-  assumed) passes in 242 s of solver time and the cover task in 7 s; formal_sva_sch_held, the
-  same properties on a random run, passes.
+* formal_host_tbus.prove_late (``make formal``) and formal_sva_host_tbus_late (``make test``):
+  the table bus has no tag, so an owner that answers a timed-out request late ends the next
+  request with that answer. Base-case trace: request 1 times out, its result is taken, request
+  2 goes out two cycles later in the same cycle as request 1's late answer, and the master shows
+  that answer as request 2's in the next cycle (``a_done``, ``a_result`` fail at step 23); the
+  random run fails ``a_done`` at 2,079 ns. With owners inside the bus contract (no answer
+  after TBUS_TIMEOUT) the same properties pass (formal_host_tbus.prove, formal_sva_host_tbus).
+  Nothing in the design stops an owner from answering late: the request stage only keeps the
+  bus shut during the clear after reset. Whether any owner can answer after TBUS_TIMEOUT was not
+  checked.
 
 Not built or not run
 --------------------
 
 * CI targets that the requirements add once every unit runs at the top level: ``coverage``
-  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet. ``make
-  formal`` exists and is not part of the CI command.
+  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet.
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
@@ -79,15 +91,13 @@ Not covered by a project test
   cycle-length write never follows an early settle: tb_commit_move_lead, tb_commit_recheck_lead
   and tb_commit_cc_len no longer exercise the settle's undo (the model's ``kmm_es_commit_undo``
   is idle there); only a ``cc_num`` jump after the point can still reach it.
-* A TT or RC frame stalled on the host stream across a shadow write and a commit (judged on the
-  tables at its decision): no top-level test; the host sources cannot stall a frame at a chosen
-  beat.
-* Settle pops served round robin and the NUM_CH + 1 settle bound: the checker in
-  ``km_buf_settle_chk`` only. unit_buf_mgr checks a pop latency bound, but its stimulus never
-  holds a pop for a settle (worst 2 cycles), so the round robin is not shown by a test.
-* A commit armed while sync is lost (code 14 now at the point of no return, re-check when sync
-  returns), a sync loss after it (swap without ``sync_ok``), a move still waiting for the
-  buffer's pass at the point (code 11): no top-level test.
+* A move still waiting for the buffer's pass at the point of no return (code 11): no top-level
+  test. A commit armed while sync is lost (code 14) and re-checked when sync returns are
+  tb_commit_sync_lost and _return (the re-check seen only through its outcome); a sync loss
+  after the point is tb_commit_sync_frozen (passes) and _frozen_mid (fails, above).
+* Settle round robin: with two channels (unit_buf_mgr) the bench cannot tell round robin from
+  a fixed priority (the channel just served asks again a cycle after its answer); only
+  unit_buf_mgr_flight (three channels) shows the order.
 * The point of no return's margin (128 ns over LEAD) is set from the tracker's and the
   scheduler's few cycles of register lag, not measured by a test that stages at the edge.
 * The release of the retired bank after the settle pass: covered only through DONE being read
@@ -179,6 +189,14 @@ Weaknesses
 * ``km_tt_sched``: a lower frame started to be cut for a PREEMPT frame that then goes away
   (empty pop, sync loss) is cut for the RESERVE behind it and restarts; no test produces the
   case.
+* ``km_sch_walk`` (found by reading, no test produces it): an entry of the cycle before a
+  commit's target that is still waiting to be staged at the swap (held list full or a pop in
+  flight since its staging time) is fetched again, as after a failed commit, from the new
+  bank at the same index of the old cycle; the refetch rule cannot tell a swap from a commit
+  that left while armed.
+* ``km_tt_sched``: a lower frame that fitted its RESERVE guard at its start is not cut if the
+  guard later moves earlier (a PCF counted in front of it, an entry of the other bank); the
+  RESERVE frame can then start late by that move (counted ``tt_late``).
 * Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
   PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
   late on a long MAC-to-pin path.
@@ -207,10 +225,13 @@ Weaknesses
   (deliver-all if either bank sets it, the smaller SKEW_MAX), because the descriptor carries no
   bank; a redundant copy can be delivered for a VL that leaves deliver-all.
 * Commit: the image walk takes about 7 core cycles per word (about 72 µs in flight with empty
-  tables). Only the buffer reports pending old-bank work before the retired bank is released;
-  the scheduler's frames staged before the swap, the ingress windows of the old bank and the
-  second receive adapter are taken to end within TRANSITION, unchecked. A commit that stays
-  armed without sync holds its swap until sync returns or its target passes (code 14).
+  tables). The release of the retired bank waits for the buffer's settle pass and for the
+  schedulers' old-bank TT entries (``units/host.rst``); no test holds an old-bank entry past
+  TRANSITION, so the wait is shown only by the checker ``a_old_bank_kept``. Ingress windows and
+  rule sets of the old bank are register copies, and the second receive adapter closes with
+  TRANSITION; a TRANSITION shorter than the network delay plus a maximum frame at the slowest
+  rate is not refused. A commit that stays armed without sync holds its swap until sync returns
+  or its target passes (code 14).
 * ``km_sync_engine``: CS and CA are ignored in SYNC and STABLE; corrections are whole
   nanoseconds. Fault hypothesis limits of integration and selection: a master that claims more
   configured membership bits than the good source wins (one vote cannot expose a plausible

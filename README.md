@@ -67,7 +67,7 @@ Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with s
 and zlib; `.ci/run` installs the missing packages and runs the test command:
 
 ```
-make lint test elab
+make lint test formal elab
 ```
 
 - `make lint`: Verilator -Wall and slang on both configurations, with the checkers.
@@ -75,7 +75,9 @@ make lint test elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
-- `make formal`: SymbiYosys proofs of three control blocks (not part of the CI command).
+- `make formal`: SymbiYosys proofs of five control blocks (asynchronous FIFO, held list,
+  permanence queue, table-bus master, the commit's arm, swap and transition), one task at a
+  time; every task must pass but a listed known failure (`dv/formal/README.rst`).
 - `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
 
 ## Measured results
@@ -92,7 +94,7 @@ named) and `make synth`. Targets are the requirements' figures.
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, two peer SMs, clk_core at +100 ppm | 2.5 ns | 40 ns | `make test`, tb_sync_sc |
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
-| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %, failing on a late TT frame and counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
+| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 92.2–93.1 %, failing on one ch1 `tt_empty` count that the testbench reads after its model stopped (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (previous RTL, not rerun on this one; the time base's upper 56-bit add, since split) | ≥ 0 at 2 ns | `make synth` |
 
 `.ci/run` (`make lint test elab`) on a clean clone of the final RTL with an empty HOME, on 6 of
@@ -102,7 +104,7 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
-`make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
-prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
-two blocks' tasks and the synthesis figures above come from the previous RTL (about 793,000
-cells, bench).
+`make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 5 min 16 s wall (5 min
+47 s on a busier machine), 13 tasks, 12 PASS and formal_host_tbus.prove_late FAIL as a listed known failure (a late table-bus
+answer taken as the next request's; known issues). `make synth` was not rerun on this RTL: the
+synthesis figures above come from the previous RTL (about 793,000 cells, bench).
