@@ -94,6 +94,7 @@ void tb_cmtload_final(void) {
   }
   if (cl.load_min) {
     double win = (double)(cl.load_to - cl.load_from);
+    if (!(win > 0.0)) tb_error("load_min %d %% without a load_from..load_to window", cl.load_min);
     for (int ch = 0; ch < tb.cfg.num_ch; ch++) {
       double load = 100.0 * cl.busy[ch] / win;
       printf("MEASURED run_%s line_load_ch%d = %.1f %% (target %d %%), %.1f %% in frames sent "

@@ -13,7 +13,7 @@ static uint64_t crossed[KMM_MAX_CH];
  * bound plus one MII cycle (units/sched.rst, lateness) */
 static const double late_bound[KMM_NUM_RATE] = {16.0, 24.0, 64.0};
 static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
-static uint64_t load_min;     /* opt load_min: percent of the line the stimulus offers */
+static uint64_t offer_min;    /* opt offer_min: percent of the line the stimulus offers */
 
 static struct {
   double first_tt, last_tt, busy, busy_at_last_tt;
@@ -60,7 +60,7 @@ static struct {
 
 int tb_line_opt(const char *name, uint64_t v) {
   if (!strcmp(name, "measure_min")) measure_min = v;
-  else if (!strcmp(name, "load_min")) load_min = v;
+  else if (!strcmp(name, "offer_min")) offer_min = v;
   else if (!strcmp(name, "ifg_check")) {
     ifg.need = v;
     ifg.min_ifg = 1 << 30;
@@ -160,16 +160,16 @@ void tb_line_final(void) {
       tb_error("launch measured over %d TT frames, fewer than %llu", tb.nmeas,
                (unsigned long long)measure_min);
   }
-  for (int ch = 0; load_min && ch < tb.cfg.num_ch; ch++) {
+  for (int ch = 0; offer_min && ch < tb.cfg.num_ch; ch++) {
     double offered = offered_load(ch);
     double span = util[ch].last_tt - util[ch].first_tt;
     double busy = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
     printf("MEASURED run_%s line_load_ch%d = %.1f %% offered (target at least %llu %%), %.1f %% "
            "busy from the first to the last TT frame (%.0f us)\n", tb.test, ch, offered,
-           (unsigned long long)load_min, busy, span / 1000.0);
-    if (offered < (double)load_min)
+           (unsigned long long)offer_min, busy, span / 1000.0);
+    if (offered < (double)offer_min)
       tb_error("ch%d: the stimulus offers %.1f %% of the line, below %llu %%", ch, offered,
-               (unsigned long long)load_min);
+               (unsigned long long)offer_min);
   }
   if (ifg.need) {
     double mean = ifg.gaps ? (double)ifg.bytes / (double)ifg.gaps : 0.0;

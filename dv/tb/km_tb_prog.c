@@ -195,6 +195,12 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
       // the block may dispatch empty slots between its enable and the first traffic cycle
       uint64_t cycles = (uint64_t)((tb.t0 - tb.enable_dut) / (double)kmm_cc_dur(&tb.es)) + 2;
       uint64_t slack = cycles * (uint64_t)tb.cfg.disp_n[ch] + dead + tb.sc.tt_empty_slack[ch];
+      // the model stops staging at the readback's start, the block goes on staging (empty) slots
+      // of its active tables until this answer
+      double ahead = tb.now_dut + (double)tb.es.cfg.lead - (double)tb.es.stage_done_until[ch];
+      if (ahead > 0.0)
+        slack += ((uint64_t)(ahead / (double)kmm_cc_dur(&tb.es)) + 1) *
+                 (uint64_t)tb.es.cfg.disp_n[ch];
       if (got < want || got > want + slack)
         tb_error("port %d counter tt_empty = %llu, model %llu (+%llu before traffic)", ch,
                  (unsigned long long)got, (unsigned long long)want, (unsigned long long)slack);

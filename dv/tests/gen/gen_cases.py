@@ -263,7 +263,7 @@ def gen_tx_tt(key):
     if key != "100m":
         c.reg("hol_timeout", 0)  # a backlog of maximum frames waits out the guards
         c.opt("measure_min", 10000)
-        c.opt("load_min", 90)
+        c.opt("offer_min", 90)
         c.opt("drain", 400000)
     # TT: one frame per VL per cycle, before its staging time; RC at its BAG; BE random
     for v in range(n_tt):  # 1 us before staging (lead 2 us), so a ring holds one frame
