@@ -10,13 +10,6 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.7 / 92.2 / 93.1 %; the
-  one error is ch1 ``tt_empty`` 80 against the model's 79. Diagnosed as the testbench's: the
-  block's 80 misses are the model's 79 plus one empty slot (VL 4, dispatch 4,326,909 ns) staged
-  after the counter readback began. The testbench stops advancing the model at the readback
-  start (free role, no quiet-line wait) and allows extra ``tt_empty`` only for the slots before
-  traffic, from the initial tables (none on ch1). The RESERVE frame 258.7 ns late at 2.825 ms
-  of earlier runs does not occur on the current design.
 * tb_reset_tt_rc: before its reset and before any commit, a 905-byte RC frame of VL 0x0D0B on
   ch0 starts 5,239 ns into a cycle and is cut at 736 bytes (/E/, counted ``abort``) 170 ns
   before a RESERVE dispatch at 6,000 ns; no bank of the case has a PREEMPT entry. The frame is
