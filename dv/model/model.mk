@@ -5,7 +5,6 @@ MODEL_C := dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c dv/model/kmm_
 TESTS += model_selftest
 
 run_model_selftest:
-	dv/scripts/vtest.sh model_selftest kmm_selftest_tb dv/model/kmm_selftest_tb.sv $(MODEL_C) \
-	  -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lz -- +pcap=build/model_selftest/model_ch0_tx.pcap; \
-	rc=$$?; python3 dv/tb/km_pcap_check.py build/model_selftest model || { \
-	  sed -i '1s/.*/FAIL pcap decode/' build/model_selftest/result; rc=1; }; exit $$rc
+	VTEST_PCAP_ARGS=--nonempty dv/scripts/vtest.sh model_selftest kmm_selftest_tb \
+	  dv/model/kmm_selftest_tb.sv $(MODEL_C) -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lz -- \
+	  +pcap=build/model_selftest/model_ch0_tx.pcap

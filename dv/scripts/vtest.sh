@@ -1,5 +1,6 @@
 #!/bin/bash
-# Build one Verilator test bench and run it; writes build/<name>/result (PASS/FAIL + MEASURED lines).
+# Build one Verilator test bench and run it, then decode every pcap it wrote with tshark against
+# its manifest; writes build/<name>/result (PASS/FAIL + MEASURED lines) and build/<name>/time.
 # usage: vtest.sh <name> <top> <verilator sources and flags...> [-- <run plusargs...>]
 set -u
 name=$1; top=$2; shift 2
@@ -31,13 +32,26 @@ t_built=$SECONDS
 rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail -n1)
 [ -n "$rseed" ] || rseed=$(( $(printf '%s' "$name" | cksum | cut -d' ' -f1) % 1000000 ))
 [ "$rseed" -gt 0 ] 2>/dev/null || rseed=1
+for p in "$out"/*.pcap; do [ -e "$p" ] && rm -f "$p" "${p%.pcap}.txt"; done  # no stale capture is checked
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
 /usr/bin/time -f "run cpu %U s user, %S s sys, %M kB" -o "$out/time.cpu" \
   timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
-echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s wall; $(cat "$out/time.cpu" 2>/dev/null | tail -n1)" > "$out/time"
+t_ran=$SECONDS
+# every capture the run wrote is decoded by tshark, one call per file; no tshark is a failure
+pcap_rc=0
+if compgen -G "$out/*.pcap" > /dev/null; then
+  if ! command -v tshark > /dev/null; then
+    echo "pcap check: tshark not found" >> "$out/run.log"; pcap_rc=1
+  else
+    python3 "$(dirname "$0")/../tb/km_pcap_check.py" "$out" ${VTEST_PCAP_ARGS:-} >> "$out/run.log" 2>&1 ||
+      pcap_rc=1
+  fi
+fi
+echo "build $((t_built - t_start)) s, run $((t_ran - t_built)) s wall, pcap check $((SECONDS - t_ran)) s;" \
+  "$(cat "$out/time.cpu" 2>/dev/null | tail -n1)" > "$out/time"
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then
-  echo PASS > "$out/result"
+  if [ $pcap_rc -eq 0 ]; then echo PASS > "$out/result"; else echo "FAIL pcap decode" > "$out/result"; tail -n 20 "$out/run.log"; fi
 else
   echo "FAIL rc=$rc" > "$out/result"; tail -n 30 "$out/run.log"
 fi

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Decodes the testbench's pcap files with tshark and checks them against the manifests the
-testbench wrote beside them: frame count, destinations, Ethertypes, FCS status, VL destinations."""
+"""Decodes every pcap file in a test's output folder with tshark (one call per file) and checks it
+against the manifest the testbench wrote beside it: frame count, destinations, Ethertypes, lengths,
+FCS status, VL destinations."""
 import glob
 import os
 import subprocess
@@ -61,11 +62,13 @@ def check(pcap, errors):
 
 
 def main():
-    outdir, test = sys.argv[1], sys.argv[2]
-    pcaps = sorted(glob.glob(os.path.join(outdir, f"{test}_ch*_*.pcap")))
+    args = [a for a in sys.argv[1:] if not a.startswith("--")]
+    nonempty = "--nonempty" in sys.argv  # the tests of the pcap path itself need frames in each file
+    outdir = args[0]
+    pcaps = sorted(glob.glob(os.path.join(outdir, "*.pcap")))
     errors = []
     if not pcaps:
-        errors.append(f"no pcap files for {test} in {outdir}")
+        errors.append(f"no pcap files in {outdir}")
     total = {}
     for p in pcaps:
         try:
@@ -74,7 +77,7 @@ def main():
             errors.append(f"{p}: {e}")
     for name, n in total.items():
         print(f"pcap {name}: {n} frames")
-    if any(n == 0 for n in total.values()):
+    if nonempty and any(n == 0 for n in total.values()):
         errors.append("a pcap file holds no frame")
     for e in errors[:40]:
         print("pcap check:", e)

@@ -37,8 +37,7 @@ run_tb_stats_clear:
 # pcap; interrupts of DIAG_SENT and of each commit outcome, RX_AVAIL masked
 TESTS += tb_diag_irq tb_irq_sync
 run_tb_diag_irq:
-	$(call tb_run,tb_diag_irq,$(TB_BENCH),diag_irq.txt,+seed=78); rc=$$?; \
-	python3 dv/tb/km_pcap_check.py build/tb_diag_irq tb_diag_irq && \
+	VTEST_PCAP_ARGS=--nonempty $(call tb_run,tb_diag_irq,$(TB_BENCH),diag_irq.txt,+seed=78); rc=$$?; \
 	python3 dv/tb/km_diag_check.py build/tb_diag_irq tb_diag_irq 3 100000 2 5 || { \
 	  sed -i '1s/.*/FAIL pcap decode/' build/tb_diag_irq/result; rc=1; }; exit $$rc
 
