@@ -90,6 +90,36 @@ Throughput and latency: one chunk and one word per cycle while the PHY is ready.
 its beats + pad + 3 chunk cycles (a 64-byte frame: 11 cycles for 10.5 words). sop accepted at
 cycle c gives the /S/ word on ``txm_phy_vld_o`` at c+3 with nothing ahead of it.
 
+PAUSE and priority reaction. 802.3 lets a paused MAC finish only the frame in progress. Here
+the frame in progress is the one the scheduler decided before it saw the reason to hold it; it
+may still reach the pins behind the tail of the frame before it. From the documented pipelines:
+
+=================================================  ================  =========================
+term                                               10G / 1G / 100M   from
+=================================================  ================  =========================
+PAUSE end at the pins to the /T/ word at the MAC   11+6.4+6.4 /      SFD latency (receive,
+                                                   13+8 / 85+40 ns   below) + one PHY cycle
+                                                                     (+ one word, lane-4 /S/)
+PAUSE pulse, timer load, paused register           6 cycles, 12 ns   4 after /T/, 1, 1
+decision to /S/ at the pins, behind a frame        136 / 81 / 81     skid 2 beats, chunk,
+(stream idle, its tail still buffered)             bytes + 7 pad     packer 2 words, word reg,
+                                                   = 114 / 704 /     PHY FIFO (8 words / 8
+                                                   7,040 ns          bytes + gearbox word),
+                                                                     adapter, FCS, IFG
+decision to /S/, idle line                         77 / 131 /        read 48 ns, 3 cycles,
+                                                   715 ns            2.5 PHY cycles + 1 ns, pad
+**last BE start after the PAUSE end**              151 / 737 /       sum of the first three
+                                                   7,177 ns          (the larger decision term)
+RC eligibility to the last decision passing it     78 ns + 2 NUM_VL  writer and enqueue 20
+over                                               cycles            cycles, one sweep, sweep
+                                                                     stages 4, output FIFO 8,
+                                                                     settle 6, decision 1
+**lower frame start after a higher eligibility**   + decision to     448 / 1,038 / 7,374 ns
+                                                   /S/               bench (sweep 256 ns)
+=================================================  ================  =========================
+
+The testbench holds BE starts and priority to these figures (``dv/tb/km_tb_txchk.c``).
+
 Receive
 -------
 

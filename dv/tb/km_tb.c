@@ -715,6 +715,10 @@ int km_tb_final(const char *meas_name, int meas_rate) {
         snprintf(target, sizeof(target), "target %.0f ns", tb.tol_tt[meas_rate]);
       printf("MEASURED test %s = %.1f ns (%s) over %d TT frames, p99 %.1f ns%s\n", meas_name,
              worst, target, tb.nmeas, p99, tb.have_probe ? "" : ", time estimated from core cycles");
+      // the requirements measure the stated targets over 10,000 frames
+      if (meas_rate != KMM_RATE_100M && tb.nmeas < TB_LAUNCH_FRAMES)
+        tb_error("%s measured over %d TT frames, the target needs %d", meas_name, tb.nmeas,
+                 TB_LAUNCH_FRAMES);
     }
   }
   for (int k = 0; k < TB_ERR_KINDS && err_kind[k]; k++)

@@ -12,6 +12,7 @@
 extern "C" {
 #endif
 
+#define TB_LAUNCH_FRAMES 10000  /* TT frames the launch targets are measured over */
 #define TB_MAX_NET 8192
 #define TB_PHYQ 256
 #define TB_MAX_WB 65536
@@ -123,13 +124,12 @@ typedef struct {
   double bound[KMM_MAX_CH];         /* ns: 40 us + sum (20 + MFS) x 8 / bandwidth, capped */
   double jit_max[KMM_MAX_VL];       /* worst start after eligibility, ns */
   uint64_t jit_n[KMM_MAX_VL];
-  int prio_check;                   /* opt prio_check <slack ns> */
-  double prio_slack;
+  int prio_check;                   /* opt prio_check 1; slack from the pipeline (txchk) */
   uint64_t prio_viol;
   int tie_check;                    /* opt tie_check <pass ns>: same-level order by pass, VL */
   int nsent;
   tb_sent_t *sent;
-  int pause_check;                  /* opt pause_check <start slack ns> */
+  int pause_check;                  /* opt pause_check <release slack ns>; hold from the pipeline */
   double pause_slack;
   int npause[KMM_MAX_CH];
   tb_pause_t pause[KMM_MAX_CH][TB_MAX_PAUSE];

@@ -401,10 +401,8 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;
       else if (!strcmp(a, "jitter_bound")) tb.txchk.jitter_bound = (int)v;
-      else if (!strcmp(a, "prio_check")) {
-        tb.txchk.prio_check = 1;
-        tb.txchk.prio_slack = (double)v;
-      } else if (!strcmp(a, "tie_check")) tb.txchk.tie_check = (int)v;
+      else if (!strcmp(a, "prio_check")) tb.txchk.prio_check = (int)v;
+      else if (!strcmp(a, "tie_check")) tb.txchk.tie_check = (int)v;
       else if (!strcmp(a, "pause_check")) {
         tb.txchk.pause_check = 1;
         tb.txchk.pause_slack = (double)v;

@@ -4,6 +4,8 @@
 
 #include "km_tb.h"
 
+#define TB_COMMITS_UNDER_LOAD 50  /* commits under full traffic, each on its named cycle */
+
 static struct {
   int commit_min;             /* opt commit_min: commits that must switch on their named cycle */
   int load_min;               /* opt load_min: percent busy on every channel in the window */
@@ -63,6 +65,10 @@ void tb_cmtload_tt(int ch, int vl, uint64_t d) {
 
 void tb_cmtload_final(void) {
   tb_commit_state_t *cm = &tb.cm;
+  // a run under line load is the requirements' commit measurement: it must count its commits
+  if (cl.load_min && tb.cm.ncommit && !cl.commit_min)
+    tb_error("commits under load with no commit_min: the commits on their named cycle are not "
+             "compared");
   if (cl.commit_min) {
     int ok = 0, n = 0;
     for (int i = 0; i < cm->ncommit; i++) {
@@ -78,8 +84,9 @@ void tb_cmtload_final(void) {
                i, (long long)m->target, status_ok ? "ok" : "wrong", cl.new_seen[i],
                cl.old_seen[i]);
     }
-    printf("MEASURED run_%s commits_on_named_cycle = %d of %d (target %d)\n", tb.test, ok, n,
-           cl.commit_min);
+    printf("MEASURED run_%s commits_on_named_cycle = %d of %d (target %d, required by the case; "
+           "the requirements' figure is %d under load)\n", tb.test, ok, n, cl.commit_min,
+           TB_COMMITS_UNDER_LOAD);
     int rate_tt = 0;
     for (int i = 0; i < cm->ncommit; i++) rate_tt += cl.rate_tt[i] > 0;
     // the requirements' corner case: a commit on the cycle of a TT dispatch and a rate change

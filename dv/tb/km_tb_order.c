@@ -147,8 +147,10 @@ void tb_order_final(void) {
   if (!od.anchored) tb_error("sync_tt: the block's cycles never became valid after host_sync");
   for (int r = 0; r < KMM_NUM_RATE; r++)
     if (od.sof_n[r])
-      printf("MEASURED run_%s tt_sof_error_%s = %.1f ns (target %.0f ns) over %llu TT frames\n", t,
-             if_name[r], od.sof_max[r], tb.tol_tt[r], (unsigned long long)od.sof_n[r]);
+      // each frame is held to the limit; the target itself is measured over 10,000 frames in
+      // the launch tests, so this count is no measurement of it
+      printf("tb: %s tt_sof_error_%s = %.1f ns (each frame within %.0f ns) over %llu TT frames\n",
+             t, if_name[r], od.sof_max[r], tb.tol_tt[r], (unsigned long long)od.sof_n[r]);
   if (od.order_check) {
     printf("tb: held pairs in one cycle: TT after PCF %llu, TT before PCF %llu, equal times %llu, "
            "TT behind a pushed-back PCF %llu; %llu out of order\n",

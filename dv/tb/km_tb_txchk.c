@@ -17,6 +17,47 @@ static tb_txchk_t *const chk = &tb.txchk;
 
 static double byte_ns(int rate) { return (double)kmm_byte_time_ps(rate) / 1000.0; }
 
+/* Reaction latencies from the documented pipelines (units/mac.rst, PAUSE and priority reaction).
+ * A lower frame decided just before the block could see the reason to hold it is the frame in
+ * progress: it may still reach the pins behind the tail of the frame before it. */
+#define TB_CORE_NS 2.0
+static const double phy_cycle_ns[KMM_NUM_RATE] = {6.4, 8.0, 40.0};
+static const double rx_sfd_lat_ns[KMM_NUM_RATE] = {11.0, 13.0, 85.0};
+/* bytes between the scheduler's stream and the pins once the stream is idle: MAC skid (2 beats),
+ * chunk register, packer (2 words), word register, PHY FIFO (XGMII 8 words; GMII/MII 8 bytes and
+ * a gearbox word), adapter output, then the FCS and the IFG */
+static const int tail_bytes[KMM_NUM_RATE] = {16 + 8 + 16 + 8 + 64 + 8 + 4 + 12,
+                                             16 + 8 + 16 + 8 + 8 + 8 + 1 + 4 + 12,
+                                             16 + 8 + 16 + 8 + 8 + 8 + 1 + 4 + 12};
+#define TB_LANE_PAD_BYTES 7
+
+/* decision to start of frame at the pins: behind the tail of the frame before, or from an idle
+ * line (buffer read 48 ns, MAC 3 cycles, PHY path 2.5 PHY cycles + 1 ns), plus the lane pad */
+static double decide_to_sof_ns(int rate) {
+  double behind = tail_bytes[rate] * byte_ns(rate);
+  double idle = 48.0 + 3 * TB_CORE_NS + 2.5 * phy_cycle_ns[rate] + 1.0;
+  return fmax(behind, idle) + TB_LANE_PAD_BYTES * byte_ns(rate);
+}
+
+/* PAUSE's last byte at the receive pins to the last BE decision the scheduler can still make:
+ * PHY receive path (SFD latency and the end one PHY cycle later, a word more for /S/ on lane 4
+ * at 10G), km_rx_mac's PAUSE pulse 4 cycles after /T/, timer load, paused register, decision. */
+static double pause_react_ns(int rate) {
+  double phy = rx_sfd_lat_ns[rate] + phy_cycle_ns[rate] + (rate == KMM_RATE_10G ? 6.4 : 0.0);
+  return phy + (4 + 1 + 1) * TB_CORE_NS;
+}
+
+static double tb_txchk_hold_slack(int rate) { return pause_react_ns(rate) + decide_to_sof_ns(rate); }
+
+/* RC eligibility to the last decision that may still pass the frame over: host writer decision
+ * and shaper enqueue (20 cycles), one sweep period (the head is judged at its VL's visit), the
+ * sweep's four stages, the output FIFO (4 releases, 2 cycles each), the 6-cycle settle and the
+ * decision cycle. */
+static double tb_txchk_prio_slack(int rate) {
+  double sweep = 2.0 * tb.cfg.num_vl * TB_CORE_NS;
+  return (20 + 4 + 8 + 6 + 1) * TB_CORE_NS + sweep + decide_to_sof_ns(rate);
+}
+
 void tb_txchk_init(void) {
   const kmm_cfg_t *c = &tb.cfg;
   if (chk->tie_check && !chk->sent) chk->sent = (tb_sent_t *)calloc(TB_MAX_SENT, sizeof(tb_sent_t));
@@ -43,7 +84,7 @@ static void prio_check(int ch, int level, double sof, const kmm_frame_t *f) {
     const kmm_vl_t *e = &c->vl[v];
     if (!e->valid || e->cls != KMM_CLS_RC || e->prio >= level) continue;
     const kmm_txexp_t *h = tb.es.rc_exp[ch][v].head;
-    if (h && (double)h->t_min + chk->prio_slack < sof) {
+    if (h && (double)h->t_min + tb_txchk_prio_slack(c->rate[ch]) < sof) {
       chk->prio_viol++;
       tb_error("priority: ch%d level %d frame (len %d) started at %.1f ns while RC VL %d (prio %d) "
                "was eligible since %llu ns", ch, level, f->len, sof, v, e->prio,
@@ -54,6 +95,7 @@ static void prio_check(int ch, int level, double sof, const kmm_frame_t *f) {
 
 static void pause_be_start(int ch, double sof) {
   const kmm_cfg_t *c = &tb.es.cfg;
+  double hold_slack = tb_txchk_hold_slack(c->rate[ch]);
   for (int o = 0; o < c->num_ch; o++)
     for (int i = 0; i < chk->npause[o]; i++) {
       tb_pause_t *p = &chk->pause[o][i];
@@ -61,10 +103,11 @@ static void pause_be_start(int ch, double sof) {
         if (sof > p->start && sof < p->end) p->other_be++;
         continue;
       }
-      if (sof > p->start + chk->pause_slack && sof < p->end)
+      if (sof > p->start + hold_slack && sof < p->end)
         tb_error("PAUSE: BE frame started on ch%d at %.1f ns, %.1f ns into a hold that ends at "
-                 "%.1f ns", ch, sof, sof - p->start, p->end);
-      if (sof > p->start + chk->pause_slack && p->first_be == 0.0) {
+                 "%.1f ns (the frame in progress may start up to %.1f ns in)", ch, sof,
+                 sof - p->start, p->end, hold_slack);
+      if (sof > p->start + hold_slack && p->first_be == 0.0) {
         p->first_be = sof;
         // printed now: a run stopped later by an assertion still reports it
         printf("MEASURED run_%s pause_hold_ch%d_%d = %.2f us (target %.2f us, quanta x 512 bit "
@@ -72,7 +115,8 @@ static void pause_be_start(int ch, double sof) {
                (sof - p->start) / 1000.0, (p->end - p->start) / 1000.0,
                (unsigned long long)p->other_be);
         const kmm_txexp_t *h = tb.es.be_exp[ch].head;
-        // a frame that was already waiting must start soon after the hold ends
+        // a frame that was already waiting must start soon after the hold ends; higher
+        // classes on the line may go first, hence the case's release slack
         if (h && (double)h->t_min < p->end && sof > p->end + chk->pause_slack)
           tb_error("PAUSE: ch%d held BE until %.1f ns, %.1f ns past the end of its quanta", ch, sof,
                    sof - p->end);
@@ -144,8 +188,8 @@ void tb_txchk_pause_rx(int ch, int rate, const kmm_frame_t *f, double sfd_dut) {
   p->end = p->start + quanta * 512.0 * byte_ns(rate) / 8.0;
   p->first_be = 0.0;
   p->other_be = 0;
-  printf("tb: PAUSE on ch%d, %d quanta: BE held from %.0f to %.0f ns\n", ch, quanta, p->start,
-         p->end);
+  printf("tb: PAUSE on ch%d, %d quanta: BE held from %.0f to %.0f ns, a frame in progress may "
+         "start up to %.1f ns in\n", ch, quanta, p->start, p->end, tb_txchk_hold_slack(rate));
 }
 
 void tb_txchk_be_dropped(void) {
@@ -273,8 +317,8 @@ void tb_txchk_final(void) {
       backlog_final(target, v);
     }
   if (chk->prio_check)
-    printf("MEASURED %s priority_inversions = %llu frames (target 0)\n", target,
-           (unsigned long long)chk->prio_viol);
+    printf("MEASURED %s priority_inversions = %llu frames (target 0), slack %.1f ns on ch0\n",
+           target, (unsigned long long)chk->prio_viol, tb_txchk_prio_slack(c->rate[0]));
   if (chk->tie_check) tie_final(target);
   if (chk->pause_check) {
     int n = 0;
