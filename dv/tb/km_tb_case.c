@@ -108,40 +108,53 @@ static void add_host(int cls, int channel, uint64_t t, const kmm_frame_t *f) {
   if (t > tb.last_stim) tb.last_stim = t;
 }
 
-/* Background load drawn from the seed: 'load be <mask> <dest> <len_lo> <len_hi> <gap> <end>'
- * (gaps uniform in gap/2..3gap/2), 'load rc|tt <vl> <len> <period> <offset> <end>'. */
+/* Background load from a scapy template (the last field, destination through payload): 'load be
+ * <mask> <dest> <len_lo> <len_hi> <gap> <end> <template>' (gaps uniform in gap/2..3gap/2, lengths
+ * lo..hi from the seed), 'load rc|tt <vl> <len> <period> <offset> <end> <template>'. Each frame is
+ * the template's first len bytes with its index in the stream in the template's index field. */
+#define TB_LOAD_INDEX_AT 14
+
+static int load_template(const char *line, kmm_frame_t *tmpl, uint64_t dest, int len) {
+  const char *hex = strrchr(line, ' ');
+  if (!hex || hex_frame(hex + 1, tmpl) < len || len < TB_LOAD_INDEX_AT + 4 ||
+      kmm_dest(tmpl) != dest) {
+    tb_error("case: load record without a template of %d bytes to %012llx: %.60s", len,
+             (unsigned long long)dest, line);
+    return -1;
+  }
+  return 0;
+}
+
+static void load_frame(kmm_frame_t *f, const kmm_frame_t *tmpl, int len, uint32_t index) {
+  memcpy(f->b, tmpl->b, (size_t)len);
+  f->len = len;
+  for (int i = 0; i < 4; i++) f->b[TB_LOAD_INDEX_AT + i] = (uint8_t)(index >> (24 - 8 * i));
+}
+
 static void load_stream(const char *line) {
   char kind[16], cls[8];
   if (sscanf(line, "%15s %7s", kind, cls) != 2) return;
-  kmm_frame_t f;
-  memset(&f, 0, sizeof(f));
+  kmm_frame_t f, tmpl;
+  uint32_t index = 0;
   if (!strcmp(cls, "be")) {
     int mask, lo, hi;
     unsigned long long dest, gap, end;
-    if (sscanf(line, "%*s %*s %i %llx %i %i %llu %llu", &mask, &dest, &lo, &hi, &gap, &end) != 6)
+    if (sscanf(line, "%*s %*s %i %llx %i %i %llu %llu", &mask, &dest, &lo, &hi, &gap, &end) != 6 ||
+        load_template(line, &tmpl, dest, hi) < 0)
       return;
     for (uint64_t t = 0; t < end; t += gap / 2 + tb_rand() % (gap + 1)) {
-      f.len = lo + (int)(tb_rand() % (uint32_t)(hi - lo + 1));
-      kmm_put_mac(f.b, dest);
-      kmm_put_mac(f.b + 6, tb.cfg.station_mac);
-      f.b[12] = 0x88;
-      f.b[13] = 0xB5;  // local experimental
-      for (int i = 14; i < f.len; i++) f.b[i] = (uint8_t)tb_rand();
+      load_frame(&f, &tmpl, lo + (int)(tb_rand() % (uint32_t)(hi - lo + 1)), index++);
       add_host(KMM_CLS_BE, mask, t, &f);
     }
   } else {
     int vl, len;
     unsigned long long period, offset, end;
     if (sscanf(line, "%*s %*s %i %i %llu %llu %llu", &vl, &len, &period, &offset, &end) != 5 ||
-        vl >= tb.cfg.num_vl || period == 0)
+        vl >= tb.cfg.num_vl || period == 0 ||
+        load_template(line, &tmpl, (uint64_t)tb.cfg.ct_marker << 16 | tb.cfg.vl[vl].vl_id, len) < 0)
       return;
     for (uint64_t t = offset; t < end; t += period) {
-      f.len = len;
-      kmm_put_mac(f.b, (uint64_t)tb.cfg.ct_marker << 16 | tb.cfg.vl[vl].vl_id);
-      kmm_put_mac(f.b + 6, tb.cfg.station_mac);
-      f.b[12] = 0x88;
-      f.b[13] = 0xB6;
-      for (int i = 14; i < f.len; i++) f.b[i] = (uint8_t)tb_rand();
+      load_frame(&f, &tmpl, len, index++);
       add_host(cls_of(cls), vl, t, &f);
     }
   }
