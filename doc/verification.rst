@@ -51,7 +51,15 @@ Environment
   error). A frame that starts on any pin from the first read to 4 us after the last port
   counter answer fails the test, so the comparison stays exact.
 * pcap: one file per channel and direction (classic format, ns stamps, FCS kept) and a manifest
-  of what the testbench wrote; ``km_pcap_check.py`` decodes them with tshark.
+  of what the testbench wrote. ``vtest.sh`` decodes every pcap a run wrote with tshark
+  (``km_pcap_check.py``, one tshark call per file) in the same run; a mismatch with the manifest,
+  or no tshark, fails the test. tb_pcap, tb_diag_irq and model_selftest also need a frame in
+  every file.
+* Background load (``load`` records): each stream carries a frame template built by scapy in
+  the case generator (Ethertype 0x88B5 for BE, 0x88B6 for TT/RC, then a ``KmLoad`` payload: a
+  32-bit index and fill bytes). The testbench draws gaps and lengths from its seed and sends the
+  template's first bytes with the frame's index in the stream, so every host frame comes from
+  scapy.
 
 Checks
 ------
@@ -76,8 +84,9 @@ counters                           every km_port_evt_t and km_vl_evt_t counter e
 protocol                           WB: one response per request, none unanswered for 4,000
                                    cycles; Avalon-ST RX: valid and beat held until ready;
                                    unit checkers bound in by ``rtl/km_chk.f``
-pcap                               tshark frame count, destinations, Ethertypes, lengths and FCS
-                                   status equal the manifest; VL destinations are configured VLs
+pcap                               every test: tshark frame count, destinations, Ethertypes,
+                                   lengths and FCS status equal the manifest; VL destinations
+                                   are configured VLs
 =================================  ==========================================================
 
 Tests
@@ -132,16 +141,22 @@ testbench also writes REF_LIMIT (``reg ref_limit_*``) and counts ``abort`` per c
   system); MEASURED per VL. Backlog: the least delay of a VL's last quarter of frames against
   its first, with the host sending at BAG [T3].
 * Priority: no RC or BE frame starts while a higher RC level has had a frame eligible for longer
-  than a slack (sweep, decision and PHY path).
+  than the slack the pipeline allows (``units/mac.rst``, PAUSE and priority reaction: writer and
+  enqueue, one sweep, shaper stages and FIFO, settle, then the frame in progress behind the tail
+  of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns.
 * Ties [T10]: per channel and level, frames leave in (pass, VL index) order, the pass being the
   first sweep start at or after the eligibility, for some phase of the 256 ns bench pass;
   eligibilities within 8 ns of a pass start are not judged. The run must show ties where the
   lower index arrived later.
-* PAUSE: no BE start on the paused channel from the PAUSE frame's end plus a slack to the end of
-  quanta x 512 bit times at its rate; a BE frame waiting at the end starts within the slack; BE
+* PAUSE: no BE start on the paused channel from the PAUSE frame's end plus the reaction the
+  pipeline allows (the frame in progress: 151, 737, 7,177 ns at 10G, 1G, 100M,
+  ``units/mac.rst``; was 8 us) to the end of quanta x 512 bit times at its rate; a BE frame
+  waiting at the end starts within the case's release slack (8 us: RC and TT may go first); BE
   on the other channel must start meanwhile; MEASURED hold per PAUSE.
-* Missing BE replicas are allowed only above a length and only if ``q_drop`` or ``hol_drop``
-  counts them exactly; aborted frames count ``abort`` and must come again complete, in order.
+* Missing BE replicas: with ``be_drop 1`` or ``2`` only above ``be_drop_len`` and only if
+  ``q_drop`` or ``hol_drop`` counts them exactly; with ``be_drop 3`` (tb_tx_pause,
+  tb_tx_pause_station, tb_tx_rate) the model follows the BE queues and says which replica drops.
+  Aborted frames count ``abort`` and must come again complete, in order.
 * SHUFFLE entries: TT may be late by at most one maximum frame at the rate, never early.
 
 =============  ==========  ================================================  ==============
@@ -205,7 +220,11 @@ pins of each channel and judges, for every test:
 * The host image carries each entry's free-by times for RESERVE and PREEMPT, from the bank's
   VL MFS and port rate (``km_tb_image.c``); ``commit ... code<n>:<ch>[:<entry>]`` expects a
   refusal with that code, ``nextbad<ch>:<entry>`` corrupts that entry's RESERVE free-by word.
-* ``opt measure_min``: the launch measurement needs that many TT frames; ``opt load_min``: the
+* ``opt measure_min``: the launch measurement needs that many TT frames; with a stated target
+  (XGMII, GMII) the testbench also requires the requirements' 10,000 whatever the case says.
+  The held-order tests (``opt sync_tt``) check each TT frame against the same limits but print
+  their launch error as a ``tb:`` line, since their few frames are no measurement of the
+  target. ``opt load_min``: the
   case's host frames offer that share of each channel's line (frames with padding, SN, FCS,
   preamble and IFG over the stimulus), MEASURED with the share the line was busy from the first
   to the last TT frame; ``opt ifg_check``: back-to-back TT frames on ch0 at 10 Gbit/s keep the
@@ -325,7 +344,8 @@ Receive, synchronization and commit tests
 Cases from ``dv/tests/gen/gen_rx_sync.py``, make fragment ``dv/tb/rx_sync.mk``. Environment
 additions: the model refuses the reservation of every frame of a class whose RX pool limit is
 below one maximum frame (a frame the checks accept counts ``no_buffer``, one they refuse its VL
-reason); ``bank``/``commit`` case records load a table set
+reason), and judges every other reservation by the RX pool ledger (below, Interpretations);
+``bank``/``commit`` case records load a table set
 into the shadow bank with its image CRC (zlib, the specification's image order), write
 COMMIT_CRC, COMMIT_CYCLE and COMMIT, and read COMMIT_STATUS and RATE_ACTIVE after TRANSITION
 (``km_tb_commit.c``); the model takes dispatch and acceptance tables per communication cycle
@@ -671,8 +691,13 @@ Cases from ``dv/tests/gen/gen_phy_dead.py``, make fragment ``dv/tb/phy_dead.mk``
 ``dv/tb/km_tb_phy.c``. ``opt clk_stop`` holds one PHY clock low for a time (``km_tb_clk``); a
 receive model back from a stop starts clean. The model's rules: a PHY clock without an edge for at
 most 2 us is dead; on transmit the frame on the wire and later frames for that adapter are lost
-until the clock returns (2 us to see it) or a commit moves the port to another rate (the frames the
-tb lets go missing are listed in the run log; none before the stop), and the cut frame must not end
+until the clock returns (2 us to see it) or a commit moves the port to another rate. The
+scheduler still paces frames at the line rate, so the frames lost must fit the dead line (their
+preamble, frame and IFG add up to at most the time from the start of the frame in progress to
+that end, plus one maximum frame), and a queue (the TT ring, BE, RC per VL) loses nothing behind
+one of its frames that went out after that end; an RC or BE frame eligible before the end that
+breaks either rule must be sent (the frames let go missing are listed in the run log; none
+before the stop), and the cut frame must not end
 whole or more than six PHY cycles after the clock returns; on receive the cut frame is a PHY error
 (rx, phy_err; rx_octets anything up to its length). ``opt partner_rate`` makes the link partner
 follow commits: a frame goes at the partner's rate when it starts, none ends past a rate-changing
@@ -750,9 +775,13 @@ Environment additions:
   (``km_tb_tbus_mon.sv``) times every VL counter request on the table bus to the statistics
   unit's answer against the unit's bound of 8 core cycles, MEASURED as the worst case.
 * ``opt be_drop 3`` (``kmm_es.c``, ``km_tb_txchk.c``): the model follows each channel's BE
-  queue: a push while the queue holds the reference limit drops (``q_drop``); a head that has not
-  started HOL_TIMEOUT after it became head drops (``hol_drop``), the next head's time running
-  from there; no missing replica goes free. Used by tb_tx_rate.
+  queue: a push while the queue holds the reference limit of replicas not yet released (the one
+  on the line included, as an aborted one goes back to the head) drops (``q_drop``); the block
+  releases a frame at its done, up to the MAC and PHY tail (704 ns at 1G) before its end at the
+  pins, so a push at the limit inside that window may go either way, and is counted ``q_drop``
+  if it never shows; a head that has not started HOL_TIMEOUT after it became head drops
+  (``hol_drop``), the next head's time running from there; no other missing replica goes free.
+  Used by tb_tx_rate, tb_tx_pause and tb_tx_pause_station.
 
 =====================  ==========  ==============================================  ======
 test                   config      what                                            review
@@ -814,8 +843,9 @@ Not yet covered
 * Commit: cycle-targeted bank switch, 50 commits under traffic, rate change at a commit (not
   built in the RTL either), the commit landing on a TT dispatch and a rate change.
 * tt_late and tt_flush at the top level.
-* no_buffer; q_drop over reference limits is checked as a count only in tb_tx_pause: the model
-  does not predict pool occupancy there; tb_tx_rate follows the BE queues (``be_drop 3``).
+* no_buffer from a full RX pool is judged by the ledger, but no test fills a pool on purpose;
+  TT and RC frames are not allowed to be refused for room (a strict check the ledger does not
+  relax).
 * The STATS_OVF interrupt (no test overflows an event FIFO).
 * Run time: each test builds its own model through vtest.sh (35-50 s on 8 cores); the ten
   tests take about 6 minutes with three in parallel on 8 cores.
@@ -853,8 +883,17 @@ SN 0                                new unless a 0 was delivered within SKEW_MAX
 refused BE host frame               port q_drop on each channel of its mask
 VL tx                               frames admitted, not replicas sent
 MAC check order                     PHY error, runt, oversize, FCS, then PAUSE, PCF, VL, station
-BE loss for lack of RX buffer       allowed only if no_buffer counts it (pool occupancy depends
-                                    on host drain timing, which a transaction model does not see)
+BE loss for lack of RX buffer       the RX pool ledger (``kmm_pool.c``, ``units/buf.rst``): every
+                                    frame an RX writer reserves for holds 24 cells from sop
+                                    (SFD to 8 bytes + 300 ns later), n cells from fin (the last
+                                    byte to 300 ns later) to the host reader's free (the port
+                                    taking beat n_beats - 24 to 200 ns after the last beat; a
+                                    frame the checks refuse: fin + 300 ns). A BE frame must be
+                                    refused when the cells certainly held leave no 24 in its pool
+                                    or in the sum (NUM_CELLS - 9 - NUM_WR), and delivered when
+                                    the cells possibly held, with every TX pool at its limit,
+                                    leave room; between those the windows decide nothing and
+                                    either is accepted. Every refused frame counts no_buffer
 ==================================  ===========================================================
 
 Model limits
@@ -1062,7 +1101,9 @@ Cases from ``dv/tests/gen/gen_commit_load.py`` (make fragment ``dv/tb/commit_loa
 ``dv/tests/gen/gen_commit_cases.py`` (``dv/tb/commit_cases.mk``); checks in
 ``dv/tb/km_tb_cmtload.c`` and ``dv/tb/km_tb_early.c``.
 
-* Named cycle (``opt commit_min n``): a good commit counts when its COMMIT_STATUS and
+* Named cycle (``opt commit_min n``; a run with ``load_min`` and commits but no ``commit_min``
+  fails, so the count under load is always compared: 50 in tb_commit_load, 20 in
+  tb_commit_load_flight as its case says): a good commit counts when its COMMIT_STATUS and
   RATE_ACTIVE read right after TRANSITION and the pins show a TT frame at a dispatch entry only
   the new bank has, in the target cycle, and one at an entry only the old bank has, in the
   cycle before. Fewer than n fails. With ``load_min`` at least one commit must also send a

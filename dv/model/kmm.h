@@ -122,6 +122,8 @@ typedef struct kmm_txexp {
   uint64_t t_min, t_max;
   uint64_t t_head;                  /* BE: since when it heads its queue (HOL timeout) */
   int on_wire;                      /* BE: its start of frame is out, so the timer stopped */
+  uint64_t t_end;                   /* BE on the line: end of frame at the pins */
+  int may_miss;                     /* BE: the rule allows either; missing counts q_drop */
   int mode;                         /* TT: the dispatch entry's mode (KMM_TTM_*) */
   uint64_t id;                      /* host frame sequence number */
   kmm_frame_t f;                    /* as on the wire: destination through FCS */
@@ -140,6 +142,7 @@ typedef struct kmm_rxexp {
   uint64_t ts;                      /* SFD time */
   int rate;                         /* rate it was received at */
   kmm_frame_t f;                    /* destination through SN (FCS stripped) */
+  int pool_rec;                     /* its reservation in the RX pool ledger */
 } kmm_rxexp_t;
 
 typedef struct {
@@ -154,6 +157,19 @@ typedef struct {
   int qmask[KMM_TT_RING];           /* channels the frame was queued on at admission */
   kmm_frame_t f[KMM_TT_RING];
 } kmm_ring_t;
+
+/* RX pool ledger (kmm_pool.c): every frame an RX writer reserves for, with time windows, since
+ * the model sees the pins and the host ports but not the buffer's own cycles. */
+enum { KMM_RES_UNSEEN, KMM_RES_HELD, KMM_RES_ABSENT };
+enum { KMM_RES_EITHER, KMM_RES_ACCEPT, KMM_RES_REFUSE };
+typedef struct {
+  int pool, ch, cells, deliver;     /* deliver: the checks pass it to the host */
+  int seen;                         /* KMM_RES_*: delivered, or missing at the host */
+  int verdict;                      /* the pools' rule, once judged */
+  uint64_t rsv_lo, rsv_hi;          /* reservation of 24 cells at sop */
+  uint64_t eof_lo, eof_hi;          /* 24 - n returned at fin */
+  uint64_t free_lo, free_hi;        /* n returned when the host reader has read it */
+} kmm_rxres_t;
 
 typedef struct {                    /* the last frame on a channel's transmit pins */
   int valid, cls, aborted, len;
@@ -204,6 +220,8 @@ typedef struct {
   uint64_t win_cc[KMM_MAX_CH][KMM_MAX_SCHED];
   kmm_red_t red[KMM_MAX_VL];
   kmm_rxq_t rx_exp[3];              /* per host RX class tt, rc, be */
+  kmm_rxres_t *res;                 /* RX pool ledger, in SFD order */
+  int nres, res_cap, res_judged;
   /* counters */
   uint64_t pc[KMM_MAX_CH][KMM_NUM_PC];
   uint64_t vc[KMM_MAX_VL][KMM_NUM_VC];
@@ -228,6 +246,8 @@ typedef struct {
    * counted q_drop [T9]; a head not started within HOL_TIMEOUT drops, counted hol_drop [T8] */
   int be_queue_rules;
   uint64_t be_hol_slack;            /* ns after the deadline before the model calls it dropped */
+  uint64_t be_pop_lead[KMM_MAX_CH]; /* the block's release of a BE frame before its end at the pins */
+  uint64_t be_either[KMM_MAX_CH];   /* pushes at the limit inside that window */
   /* transmit line: media reservation and TT lateness (kmm_line.c) */
   kmm_line_t line[KMM_MAX_CH];
   uint64_t late_slack[KMM_MAX_CH][2];  /* tt_late, shuffle_late the block may also count */
@@ -257,6 +277,11 @@ void kmm_es_advance(kmm_es_t *es, uint64_t now);    /* stage TT dispatches due b
 int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int phy_err);
 void kmm_es_phy_drop(kmm_es_t *es, int ch, int counter);  /* sfd_drop, adapter_drop, phy_dead */
 void kmm_es_tx_done(kmm_es_t *es, int ch, int cls, int vl, int len);  /* count a sent frame */
+/* RX pools (kmm_pool.c): reservations follow the buffer's rule, judged from time windows */
+int kmm_pool_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd, int deliver);
+void kmm_pool_delivered(kmm_es_t *es, int rec, uint64_t free_lo, uint64_t free_hi);
+void kmm_pool_absent(kmm_es_t *es, int rec);
+int kmm_pool_judge(kmm_es_t *es, int count);  /* errors; count: refused frames into no_buffer */
 void kmm_es_be_left(kmm_es_t *es, int ch, uint64_t sof);  /* the BE head started at sof */
 void kmm_es_be_hol(kmm_es_t *es, uint64_t now);  /* drop BE heads past HOL_TIMEOUT + slack */
 kmm_txexp_t *kmm_txq_pop(kmm_txq_t *q);

@@ -153,6 +153,9 @@ void kmm_es_free(kmm_es_t *es) {
     for (int v = 0; v < KMM_MAX_VL; v++) txq_clear(&es->rc_exp[ch][v]);
   }
   for (int k = 0; k < 3; k++) rxq_clear(&es->rx_exp[k]);
+  free(es->res);
+  es->res = NULL;
+  es->nres = es->res_cap = es->res_judged = 0;
 }
 
 void kmm_es_reset(kmm_es_t *es) {
@@ -566,18 +569,36 @@ int kmm_es_host_tx(kmm_es_t *es, int cls, int channel, const kmm_frame_t *in, ui
     if (es->be_queue_rules) kmm_es_be_hol(es, t);
     for (int ch = 0; ch < c->num_ch; ch++) {
       if (!(mask >> ch & 1)) continue;
-      // the queue holds every replica not yet sent; over the limit it drops here [T9]
-      const kmm_txexp_t *h = es->be_exp[ch].head;
-      int gone = es->be_queue_rules && h && !h->on_wire && h->t_head + c->hol_timeout <= t &&
-                 c->hol_timeout;  // past its deadline: the block has released it
-      if (es->be_queue_rules && es->be_exp[ch].n - gone >= c->ref_limit[ch][KMM_CLS_BE]) {
-        es->pc[ch][KMM_PC_Q_DROP]++;
-        continue;
-      }
       kmm_txexp_t *x = new_txexp(cls, -1, ch, -1, id, &f);
       x->t_min = t;
       x->t_max = UINT64_MAX;
       x->t_head = t;
+      if (es->be_queue_rules) {
+        // the queue holds every replica not yet released, the one on the line included, since
+        // an aborted one goes back to the head; over the limit a push drops [T9]. The block
+        // releases at done, up to be_pop_lead before the frame's end at the pins, where the
+        // model still counts it: a push then may find room or not.
+        int n_min = 0, n_max = 0;
+        const kmm_txexp_t *h = es->be_exp[ch].head;
+        for (const kmm_txexp_t *q = h; q; q = q->next) {
+          int gone = q == h && !q->on_wire && c->hol_timeout &&
+                     q->t_head + c->hol_timeout <= t;  // past its deadline: released
+          if (gone) continue;
+          n_max++;
+          n_min += !q->may_miss;
+        }
+        int limit = c->ref_limit[ch][KMM_CLS_BE];
+        int releasing = h && h->on_wire && t + es->be_pop_lead[ch] >= h->t_end;
+        if (n_min >= limit && !releasing) {
+          es->pc[ch][KMM_PC_Q_DROP]++;
+          free(x);
+          continue;
+        }
+        if (n_max >= limit) {
+          x->may_miss = 1;  // the block may have had no room
+          es->be_either[ch]++;
+        }
+      }
       kmm_txq_push(&es->be_exp[ch], x);
     }
   }
@@ -804,6 +825,8 @@ int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd
   if (es->verbose)
     printf("kmm: rx ch%d len %d t %llu vl %d -> %s\n", ch, f->len, (unsigned long long)sfd, vl,
            kmm_rx_name[v]);
+  // every frame an RX writer reserves for takes pool room until fin or the host's read
+  int rec = v == KMM_RX_NO_BUFFER ? -1 : kmm_pool_rx(es, ch, rate, f, sfd, v == KMM_RX_DELIVER);
   if (v != KMM_RX_DELIVER) return v;
   kmm_rxexp_t *x = (kmm_rxexp_t *)calloc(1, sizeof(*x));
   x->cls = vl >= 0 ? es->cfg.vl[vl].cls : KMM_CLS_BE;
@@ -814,6 +837,7 @@ int kmm_es_rx(kmm_es_t *es, int ch, int rate, const kmm_frame_t *f, uint64_t sfd
   x->rate = rate;
   x->f = *f;
   x->f.len -= 4;  // FCS stripped
+  x->pool_rec = rec;
   rxq_push(&es->rx_exp[x->cls], x);
   return v;
 }

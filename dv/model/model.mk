@@ -1,5 +1,6 @@
 # Reference-model self-test (C known cases over DPI, no RTL), and tshark decoding its pcap.
-MODEL_C := dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c dv/model/kmm_line.c dv/model/kmm_selftest.c \
+MODEL_C := dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c dv/model/kmm_line.c dv/model/kmm_pool.c \
+  dv/model/kmm_selftest.c \
   dv/tb/km_tb_pcap.c
 
 TESTS += model_selftest

@@ -238,6 +238,9 @@ static void start_reset(void) {
   kmm_cfg_t run = tb.cfg;
   run.en = 0;
   uint64_t keep_jitter = tb.es.rc_jitter_max;
+  // receive pools before the reset, as far as the host saw them
+  int pool_errors = kmm_pool_judge(&tb.es, 0);
+  if (pool_errors) tb_error("RX pools before the reset: %d frames against the rule", pool_errors);
   kmm_es_free(&tb.es);
   kmm_es_init(&tb.es, &run);
   tb.es.rc_jitter_max = keep_jitter;
@@ -501,6 +504,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
         }
         tb.phase = TB_P_READBACK;
         tb_sb_be_absent();
+        tb_sb_pools();
         tb_txchk_be_dropped();
         if (tb.check_counters) tb_readback();
         tb_diag_readback();
@@ -554,15 +558,25 @@ void km_tb_host_tx_done(int cls, double dut_ns) {
 
 void km_tb_host_tx_abort(int cls) { tb.host_cur[cls] = -1; }
 
+/* a host reader may run up to three cells (24 beats) ahead of the port, so a frame's cells may
+ * be freed once the port has taken its beat nbeats - 24 */
+#define TB_READER_AHEAD_BEATS 24
+#define TB_BEAT_RING 32
+static double rx_beat_t[3][TB_BEAT_RING];
+
 void km_tb_host_rx_byte(int cls, int i, int b) {
   if (i < (int)sizeof(tb.rxbuf[0])) tb.rxbuf[cls][i] = (uint8_t)b;
+  if (i % 8 == 0) rx_beat_t[cls][(i / 8) % TB_BEAT_RING] = tb.now_dut;
 }
 
 void km_tb_host_rx_frame(int cls, int ch, int vl, long long ts, int len) {
   kmm_frame_t f;
   f.len = len > (int)sizeof(f.b) ? (int)sizeof(f.b) : len;
   memcpy(f.b, tb.rxbuf[cls], (size_t)f.len);
-  tb_sb_rx(cls, ch, vl, (uint64_t)ts, &f);
+  int beats = (len + 7) / 8;
+  double free_lo =
+      beats > TB_READER_AHEAD_BEATS ? rx_beat_t[cls][(beats - 1 - TB_READER_AHEAD_BEATS) % TB_BEAT_RING] : 0.0;
+  tb_sb_rx(cls, ch, vl, (uint64_t)ts, &f, free_lo);
 }
 
 /* ---------------------------------------------------------------- PHY models */

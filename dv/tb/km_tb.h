@@ -270,7 +270,7 @@ typedef struct {
   /* results */
   int errors, err_reported;
   uint64_t tx_seen[KMM_MAX_CH][KMM_NUM_CLS], rx_seen[3], tx_aborted[KMM_MAX_CH];
-  uint64_t be_absent[KMM_MAX_CH];   /* BE deliveries missing, to be found in no_buffer */
+  uint64_t be_absent[KMM_MAX_CH];   /* BE deliveries missing: the RX pool rule judges them */
   int nmeas;
   double *meas;                     /* TT start-of-frame errors, ns */
   int meas_rate;
@@ -297,10 +297,11 @@ void tb_wb_write_expect_err(uint32_t addr, uint32_t data);
 void tb_wb_read(uint32_t addr, int kind, int a, int b);
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err);
 void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof_dut, int err);
-void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f);
+void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f, double free_lo);
 int tb_sb_pending(double now_dut);  /* expectations not yet met and not yet overdue */
 void tb_sb_final(void);
 void tb_sb_be_absent(void);         /* pending BE deliveries are lost: account them */
+void tb_sb_pools(void);             /* judge every RX reservation by the pool rule */
 uint32_t tb_rand(void);
 double km_tb_clock_ppm(int seed, int id);  /* -100 .. +100 ppm from the seed */
 void tb_commit_poll(void);          /* issue due commits and their status reads */
@@ -338,6 +339,7 @@ void tb_diag_final(void);
 void tb_phy_tx_byte(int ch, int rate, int i);
 int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
+void tb_phy_sent(int ch, const kmm_txexp_t *e, double sof);  /* a queue's frame reached the pins */
 uint64_t tb_phy_ctr_slack(int ch, int k);
 void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, int aborted);
 void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof);

@@ -99,7 +99,10 @@ void tb_cmtload_final(void) {
       tb_error("%d commits switched on their named cycle, at least %d required", ok,
                cl.commit_min);
   }
-  if (cl.load_min) {
+  // the line load over a window of the commit runs; launch tests measure theirs in km_tb_line.c
+  if (cl.load_min && tb.cm.ncommit && cl.load_to <= cl.load_from)
+    tb_error("commits under load without a load window (load_from, load_to)");
+  if (cl.load_min && cl.load_to > cl.load_from) {
     double win = (double)(cl.load_to - cl.load_from);
     for (int ch = 0; ch < tb.cfg.num_ch; ch++) {
       double load = 100.0 * cl.busy[ch] / win;

@@ -23,7 +23,12 @@ typedef struct {
   int stopped, cut_seen, cut_open;
   double cut_sof, cut_end;
   uint64_t lost;                  /* expected frames the dead clock took */
+  double lost_line_ns;            /* their line time (preamble, frame, IFG) at the stopped rate */
 } tb_stop_t;
+
+/* last start of frame sent from each transmit queue: TT ring, BE, RC per VL */
+#define TB_QUEUES (2 + KMM_MAX_VL)
+static double last_sent[KMM_MAX_CH][TB_QUEUES];
 
 static int nstop;
 static tb_stop_t stops[TB_MAX_STOP];
@@ -178,19 +183,48 @@ static double dead_until(const tb_stop_t *s) {
   return end;
 }
 
-/* The rule: the frame in progress on a dead adapter is lost, and later frames for it until the
- * clock returns or the port leaves that rate. 'later' is when the loss shows (the start of a
- * later frame of the queue, INFINITY at the end); losses before the stop are never allowed. */
+static int queue_of(const kmm_txexp_t *e) {
+  return e->cls == KMM_CLS_TT ? 0 : e->cls == KMM_CLS_BE ? 1 : 2 + e->vl;
+}
+
+/* a frame of this queue reached the pins: later frames of the queue were decided after it */
+void tb_phy_sent(int ch, const kmm_txexp_t *e, double sof) {
+  int q = queue_of(e);
+  if (q < TB_QUEUES && sof > last_sent[ch][q]) last_sent[ch][q] = sof;
+}
+
+/* The rule (units/phy.rst, stopped PHY clocks): the frame in progress on a dead adapter is lost,
+ * and every later frame the scheduler starts for it until the clock returns or the port leaves
+ * that rate. The scheduler still paces them at the line rate, so the lost frames fit the dead
+ * line: from the start of the frame in progress to the end, plus one frame decided just before
+ * it. A queue is FIFO: once one of its frames went out after the end, none behind it is lost.
+ * 'later' is when the loss shows (the start of a later frame of the queue, INFINITY at the end);
+ * losses before the stop are never allowed. */
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later) {
   for (int i = 0; i < nstop; i++) {
     tb_stop_t *s = &stops[i];
     if (s->dir != TB_DIR_TX || s->ch != ch || later < t_abs(s->stop_rel)) continue;
-    double from = t_abs(s->stop_rel) - (double)kmm_wire_ns(s->rate, KMM_MAX_FRAME);
+    double max_line = (double)kmm_wire_ns(s->rate, KMM_MAX_FRAME);
+    double from = t_abs(s->stop_rel) - max_line;
     double until = dead_until(s);
     int hit = e->cls == KMM_CLS_TT ? (double)e->t_min >= from && (double)e->t_min < until
                                    : (double)e->t_min < until;
     if (!hit) continue;
+    int q = queue_of(e);
+    if (q < TB_QUEUES && last_sent[ch][q] >= until) {
+      printf("tb: ch%d frame (%.0f ns) behind one of its queue sent at %.0f ns, after the dead "
+             "period (%.0f ns): not the rule's to lose\n", ch, (double)e->t_min,
+             last_sent[ch][q], until);
+      continue;
+    }
+    double line = (double)kmm_wire_ns(s->rate, e->f.len);
+    if (s->lost_line_ns + line > until - from + max_line) {
+      printf("tb: ch%d frame (%.0f ns) past what the dead line could carry: %.0f ns lost of "
+             "%.0f ns\n", ch, (double)e->t_min, s->lost_line_ns + line, until - from + max_line);
+      continue;
+    }
     s->lost++;
+    s->lost_line_ns += line;
     if (s->lost <= 8)
       printf("tb: ch%d %s frame (%.0f ns) lost to the dead clock, as allowed\n", ch,
              e->cls == KMM_CLS_TT ? "TT" : e->cls == KMM_CLS_RC ? "RC" : "BE", (double)e->t_min);
@@ -311,9 +345,10 @@ void tb_phy_final(void) {
     if (s->dir == TB_DIR_TX && !s->cut_seen && s->start_rel && tb.now_dut > t_abs(s->start_rel))
       tb_error("ch%d: the frame cut by the dead clock never ended after the clock returned", s->ch);
     if (s->dir == TB_DIR_TX)
-      printf("tb: ch%d %s transmit clock stop at %llu ns: %llu expected frames lost, as the rule "
-             "allows\n",
-             s->ch, phy_name[s->rate], (unsigned long long)s->stop_rel, (unsigned long long)s->lost);
+      printf("tb: ch%d %s transmit clock stop at %llu ns: %llu expected frames lost (%.1f us of "
+             "line), as the rule allows\n",
+             s->ch, phy_name[s->rate], (unsigned long long)s->stop_rel, (unsigned long long)s->lost,
+             s->lost_line_ns / 1000.0);
   }
 }
 

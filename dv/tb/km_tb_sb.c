@@ -30,6 +30,11 @@ static kmm_txexp_t *take(kmm_txq_t *q, const kmm_frame_t *f, int ch, const char 
   if (!e) return NULL;
   for (int i = 0; i < pos; i++) {
     kmm_txexp_t *m = kmm_txq_pop(q);
+    if (q == &tb.es.be_exp[ch] && m->may_miss) {  // the queue rule allows it
+      tb.es.pc[ch][KMM_PC_Q_DROP]++;
+      free(m);
+      continue;
+    }
     if (q == &tb.es.be_exp[ch] && tb_txchk_be_may_drop(ch, m)) {  // counted by the block
       free(m);
       continue;
@@ -98,6 +103,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
         describe("unexpected TT frame", ch, f, sof);
         return;
       }
+      tb_phy_sent(ch, e, sof);
       double d = sof - (double)e->t_min;
       if (tb.nmeas < TB_MAX_MEAS) tb.meas[tb.nmeas++] = d;
       tb_order_held(ch, KMM_CLS_TT, (double)e->t_min, sof, rate);
@@ -109,6 +115,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
         describe("unexpected RC frame", ch, f, sof);
         return;
       }
+      tb_phy_sent(ch, e, sof);
       if (sof + TB_RC_EARLY_NS < (double)e->t_min) {
         char what[96];
         snprintf(what, sizeof(what), "RC frame %.1f ns before its eligibility (BAG)",
@@ -136,19 +143,22 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
   if (es->be_queue_rules && c->hol_timeout &&
       sof > (double)(e->t_head + c->hol_timeout) + TB_HOL_START_NS)
     describe("BE frame started after its HOL deadline", ch, f, sof);
+  tb_phy_sent(ch, e, sof);
   tb_txchk_be_taken(ch, sof);
   tb.tx_seen[ch][KMM_CLS_BE]++;
   kmm_es_tx_done(es, ch, KMM_CLS_BE, -1, f->len);
   free(e);
 }
 
-/* A BE frame the block may drop whole when its RX pool has no maximum frame free [R7]: the
- * model cannot predict pool occupancy, so the loss is allowed only if no_buffer counts it. */
+#define TB_FREE_AFTER_NS 200.0  /* the reader's free after the port took the last beat */
+
+/* A BE frame the block did not deliver: the RX pool rule decides at the readback whether the
+ * buffer had to refuse it (units/buf.rst, pools and reservations) and counts it in no_buffer. */
 static void be_absent(const kmm_rxexp_t *x) {
-  tb.es.pc[x->ch][KMM_PC_NO_BUFFER]++;
+  kmm_pool_absent(&tb.es, x->pool_rec);
   tb.be_absent[x->ch]++;
   if (tb.be_absent[x->ch] <= 4)
-    printf("tb: BE frame on ch%d at %llu ns not delivered: expected in no_buffer\n", x->ch,
+    printf("tb: BE frame on ch%d at %llu ns not delivered: the RX pool rule judges it\n", x->ch,
            (unsigned long long)x->ts);
 }
 
@@ -161,7 +171,12 @@ void tb_sb_be_absent(void) {
   }
 }
 
-void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f) {
+void tb_sb_pools(void) {
+  int n = kmm_pool_judge(&tb.es, 1);
+  if (n) tb_error("RX pools: %d frames delivered or refused against the pool rule", n);
+}
+
+void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f, double free_lo) {
   kmm_es_t *es = &tb.es;
   if (tb.in_reset_grace) return;
   kmm_rxq_t *q = &es->rx_exp[cls];
@@ -179,10 +194,13 @@ void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f) {
   for (kmm_rxexp_t *p = NULL, *x = q->head; x && x != e;) {
     kmm_rxexp_t *nx = x->next;
     if (x->ch == ch && (cls == KMM_CLS_BE || x->vl_id == e->vl_id)) {
-      if (cls == KMM_CLS_BE) be_absent(x);
-      else
+      if (cls == KMM_CLS_BE) {
+        be_absent(x);
+      } else {
+        kmm_pool_absent(es, x->pool_rec);
         describe("frame not delivered before a later one of its VL and channel", ch, &x->f,
                  (double)x->ts);
+      }
       free(kmm_rxq_take(q, p, x));
       if (prev == x) prev = p;
     } else {
@@ -198,6 +216,8 @@ void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f) {
     tb_error("delivery on ch%d: time stamp %llu is %.1f ns from the SFD at the pins (%llu)", ch,
              (unsigned long long)ts, dts, (unsigned long long)e->ts);
   tb.rx_seen[cls]++;
+  kmm_pool_delivered(es, e->pool_rec, (uint64_t)fmax(free_lo, 0.0),
+                     (uint64_t)(tb.now_dut + TB_FREE_AFTER_NS));
   free(kmm_rxq_take(q, prev, e));
 }
 

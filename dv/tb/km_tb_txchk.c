@@ -193,8 +193,28 @@ void tb_txchk_pause_rx(int ch, int rate, const kmm_frame_t *f, double sfd_dut) {
 }
 
 void tb_txchk_be_dropped(void) {
-  if (!chk->be_drop || chk->be_drop == 3) return;  // 3: the model counted its own drops
   kmm_es_t *es = &tb.es;
+  if (chk->be_drop == 3) {  // the model counted its own drops; settle the open pushes
+    for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+      printf("tb: ch%d: model BE queue: q_drop %llu, hol_drop %llu, %llu pushes at the limit "
+             "while the frame on the line was being released (either way)\n", ch,
+             (unsigned long long)es->pc[ch][KMM_PC_Q_DROP],
+             (unsigned long long)es->pc[ch][KMM_PC_HOL_DROP], (unsigned long long)es->be_either[ch]);
+      kmm_txq_t keep = {NULL, NULL, 0};
+      kmm_txexp_t *m;
+      while ((m = kmm_txq_pop(&es->be_exp[ch])) != NULL) {
+        if (m->may_miss) {
+          es->pc[ch][KMM_PC_Q_DROP]++;
+          free(m);
+        } else {
+          kmm_txq_push(&keep, m);
+        }
+      }
+      es->be_exp[ch] = keep;
+    }
+    return;
+  }
+  if (!chk->be_drop) return;
   for (int ch = 0; ch < es->cfg.num_ch; ch++) {
     kmm_txq_t keep = {NULL, NULL, 0};
     kmm_txexp_t *m;
@@ -218,6 +238,8 @@ void tb_txchk_poll(void) {
   es->be_queue_rules = chk->be_drop == 3;
   if (!es->be_queue_rules) return;
   es->be_hol_slack = TB_HOL_SLACK_NS;
+  for (int ch = 0; ch < es->cfg.num_ch; ch++)  // done to the end at the pins: the MAC and PHY tail
+    es->be_pop_lead[ch] = (uint64_t)ceil(decide_to_sof_ns(es->cfg.rate[ch])) + 20;
   kmm_es_be_hol(es, (uint64_t)tb.now_dut);
 }
 
@@ -232,8 +254,11 @@ void tb_txchk_sof(int ch, int rate) {
   if (!es->be_queue_rules || !es->be_exp[ch].head) return;
   uint64_t dest = 0;
   for (int i = 0; i < 6; i++) dest = dest << 8 | tb.txbuf[ch][rate][i];
-  if ((uint32_t)(dest >> 16) != es->cfg.ct_marker && dest != 0x0180C2000001ull)
-    es->be_exp[ch].head->on_wire = 1;
+  if ((uint32_t)(dest >> 16) != es->cfg.ct_marker && dest != 0x0180C2000001ull) {
+    kmm_txexp_t *h = es->be_exp[ch].head;
+    h->on_wire = 1;
+    h->t_end = (uint64_t)(tb.now_dut + (8 + h->f.len) * byte_ns(rate));
+  }
 }
 
 /* Host sending at BAG builds no backlog [T3]: the least delay after eligibility does not grow

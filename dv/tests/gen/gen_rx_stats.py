@@ -199,7 +199,7 @@ def gen_tx_pause_station():
     end = 800000
     c.opt("bp_tx", 10)
     c.opt("pause_check", 8000)  # release: a waiting BE frame starts within 8 us of the hold end
-    c.opt("be_drop", 1)
+    c.opt("be_drop", 3)  # the model follows the BE queues: a push over the reference limit drops
     c.opt("max_cycles", (end + 1000000) // 2)
     c.load("rc", 3, 200, 20000, 500, end)
     c.load_be(3, PEER.replace(':', ''), 64, 600, 6000, end)

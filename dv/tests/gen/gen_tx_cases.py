@@ -103,7 +103,7 @@ def gen_tx_pause():
     end = 1100000
     c.opt("bp_tx", 10)
     c.opt("pause_check", 8000)  # release: a waiting BE frame starts within 8 us of the hold end
-    c.opt("be_drop", 1)
+    c.opt("be_drop", 3)  # the model follows the BE queues: a push over the reference limit drops
     c.opt("max_cycles", (end + 1000000) // 2)
     c.load("tt", 1, 100, cc, 100, end)
     c.load("tt", 2, 200, cc, 300, end)
