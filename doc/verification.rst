@@ -59,7 +59,10 @@ Environment
   the case generator (Ethertype 0x88B5 for BE, 0x88B6 for TT/RC, then a ``KmLoad`` payload: a
   32-bit index and fill bytes). The testbench draws gaps and lengths from its seed and sends the
   template's first bytes with the frame's index in the stream, so every host frame comes from
-  scapy.
+  scapy. A periodic peer end system (``peer es`` with a period) sends its scapy template, padded
+  to 59 bytes, with the SN and FCS the network model adds. PCFs of the network model's SMs and
+  compression masters are built by the model (``kmm_pcf.c``), as their fields (cycle,
+  membership, transparent clock) follow the simulation.
 
 Checks
 ------

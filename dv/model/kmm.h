@@ -385,6 +385,7 @@ typedef struct {
   uint8_t prio;
   uint64_t period, next, phase;
   int vl, cls, sn, len;
+  kmm_frame_t tmpl;                 /* ES: the frame before padding, SN and FCS (scapy) */
   uint32_t echo_delay;
   uint64_t rx_count;
   /* SM: sync 1 corrects its clock each cycle from the INs it hears (the block's rule: most

@@ -526,13 +526,8 @@ static void run_peers(kmm_net_t *n, uint64_t now) {
                        .tc = (uint64_t)llround(((double)t - due) * 65536.0)};
         kmm_pcf_build(&f, n->ct_marker, n->pcf_vl_id, p->mac, &c);
       } else {
-        kmm_put_mac(f.b, (uint64_t)n->ct_marker << 16 | (uint16_t)p->vl);
-        kmm_put_mac(f.b + 6, p->mac);
-        f.b[12] = 0x88;
-        f.b[13] = 0xB6;
-        int len = p->len < KMM_VL_PAD ? KMM_VL_PAD : p->len;
-        for (int i = 14; i < len; i++) f.b[i] = (uint8_t)(i + p->sn);
-        f.len = len;
+        memcpy(f.b, p->tmpl.b, (size_t)p->tmpl.len);  // padded to 59 bytes by the memset
+        f.len = p->len < KMM_VL_PAD ? KMM_VL_PAD : p->len;
         f.b[f.len++] = (uint8_t)p->sn;
         p->sn = kmm_sn_next(p->sn);
         kmm_fcs_append(&f);

@@ -374,7 +374,8 @@ int tb_load_case(const char *path) {
         p.cs_lead = (uint32_t)kv_num(line, "lead", 2000);
         if (p.cold) p.sync = 1;
       } else {
-        // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
+        // peer es <mask> <mac> [<vl id> <period> <offset> <len> <template>]: periodic VL frames
+        // from a scapy template, padded, with SN
         unsigned vl_id = 0;
         unsigned long long period = 0, phase = 0;
         int len = 0;
@@ -384,6 +385,11 @@ int tb_load_case(const char *path) {
           p.period = period;
           p.phase = phase;
           p.len = len;
+          const char *hex = strrchr(line, ' ');
+          if (hex_frame(hex + 1, &p.tmpl) != len ||
+              kmm_dest(&p.tmpl) != ((uint64_t)tb.cfg.ct_marker << 16 | vl_id))
+            tb_error("case line %d: peer es without a template of %d bytes to VL %04x", lineno,
+                     len, vl_id);
         }
       }
       const char *osc = kv(line, "ppm");

@@ -63,11 +63,11 @@ BE_LOAD_TYPE = 0x88B5  # local experimental Ethertypes: BE load, TT/RC load
 VL_LOAD_TYPE = 0x88B6
 
 
-def load_template(dst, length, ethertype, rng):
+def load_template(dst, length, ethertype, rng, src=STATION):
     """Longest frame of a load stream, destination through payload; the testbench sends its first
     len bytes with the frame's index in KmLoad.index."""
     fill = bytes(rng.randrange(256) for _ in range(length - LOAD_INDEX_AT - 4))
-    return bytes(Ether(dst=dst, src=STATION, type=ethertype) / KmLoad(index=0, fill=fill))
+    return bytes(Ether(dst=dst, src=src, type=ethertype) / KmLoad(index=0, fill=fill))
 
 
 def pcf_frame(ic, membership, prio, domain, ptype, tc_ns, src=PEER):
@@ -127,6 +127,13 @@ class Case:
         """Periodic host frames on a VL: a scapy template the testbench sends every period."""
         tmpl = load_template(vl_mac(self.initial_vl_id(vl)), length, VL_LOAD_TYPE, self.load_rng())
         self.lines.append(f"load {cls} {vl} {length} {period} {offset} {end} {tmpl.hex()}")
+
+    def peer_es(self, mask, mac, vl_id, period, offset, length):
+        """Peer end system behind the network sending VL frames: the network model pads the
+        scapy template to 59 bytes and adds SN and FCS."""
+        src = ":".join(mac[i:i + 2] for i in range(0, 12, 2))
+        tmpl = load_template(vl_mac(vl_id), length, VL_LOAD_TYPE, self.load_rng(), src=src)
+        self.lines.append(f"peer es {mask} {mac} {vl_id:04x} {period} {offset} {length} {tmpl.hex()}")
 
     def load_be(self, mask, dst, lo, hi, gap, end):
         """Random BE host frames: the testbench draws gaps and lengths lo..hi from its seed and

@@ -143,7 +143,7 @@ def gen_rx_rate_cable(name, link):
     banks(c, [["10G", "10G"], ["10G", "1G"]], acc)
     c.lines.append(f"switch 1 1000 {link}")
     # a peer end system behind the switch: network-model frames follow the partner's rate too
-    c.lines.append("peer es 2 020000000020 0817 13000 700 100")
+    c.peer_es(2, "020000000020", 0x0817, 13000, 700, 100)
     c.opt("partner_rate", 1)
     c.opt("ts_tol", 4)
     b = 4 * CC

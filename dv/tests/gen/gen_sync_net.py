@@ -140,7 +140,7 @@ def gen_net(name, title, cm_delay=0):
         for ch in range(2):
             c.lines.append(f"peer cm {1 << ch} 0200000000{0x41 + ch:02x} 200 {7 - ch} "
                            f"delay={cm_delay} ppm=seed")
-    c.lines.append(f"peer es 3 {ES_PEER} 0e07 19980 300 1500")
+    c.peer_es(3, ES_PEER, 0x0E07, 19980, 300, 1500)
     c.opt("switch_fifo", 1)  # INs wait behind the ES frames at the egress ports
     c.opt("expect_cliques", 0)
     c.opt("max_ic_losses", 0)
