@@ -33,7 +33,7 @@ def decode(pcap):
     rows = []
     for line in out.splitlines():
         f = line.split("\t")
-        dst = int(f[0].replace(":", ""), 16)
+        dst = int(f[0].replace(":", ""), 16) if f[0] else None  # no header left: a cut frame
         etype = int(f[1].split(",")[0], 16) if f[1] else 0
         rows.append((dst, etype, f[2], int(f[3])))
     return rows
@@ -49,6 +49,11 @@ def check(pcap, errors):
         errors.append(f"{name}: tshark decodes {len(got)} frames, the testbench wrote {len(want)}")
     for i, (g, w) in enumerate(zip(got, want)):
         dst, etype, fcs, length = g
+        if dst is None:  # under 18 bytes tshark takes the last 4 as FCS and decodes no header
+            if w[3] >= 18 or length != w[3]:
+                errors.append(f"{name} frame {i + 1}: tshark decodes no header in {length} bytes, "
+                              f"written {w[3]} bytes")
+            continue
         if dst != w[0] or etype != w[1] or length != w[3]:
             errors.append(f"{name} frame {i + 1}: tshark {dst:012x} {etype:04x} {length}, "
                           f"written {w[0]:012x} {w[1]:04x} {w[3]}")

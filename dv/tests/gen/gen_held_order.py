@@ -123,7 +123,7 @@ def gen_pcf_tt_order():
     c.opt("pcf_check", 1)
     c.opt("pcf_wait_min", 10)
     c.opt("order_check", 8)
-    cycles = 12
+    cycles = 16  # a TT frame behind a pushed-back PCF needs a short BE frame at the right time
     end = cycles * ORDER_CC
     for vl, off0, off1 in ORDER_TT:
         # written 3 us before the earlier staging time (dispatch - LEAD), in the cycle before
