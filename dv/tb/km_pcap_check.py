@@ -57,7 +57,7 @@ def check(pcap, errors):
         if dst != w[0] or etype != w[1] or length != w[3]:
             errors.append(f"{name} frame {i + 1}: tshark {dst:012x} {etype:04x} {length}, "
                           f"written {w[0]:012x} {w[1]:04x} {w[3]}")
-        if fcs != ("1" if w[2] else "0"):
+        if fcs != ("1" if w[2] else "0") and not (fcs == "" and w[3] < 18):  # no room for an FCS
             errors.append(f"{name} frame {i + 1}: FCS status {fcs or 'none'}, expected "
                           f"{'good' if w[2] else 'bad'}")
         if ct_marker is not None and dst >> 16 == ct_marker and (dst & 0xFFFF) not in vls:
