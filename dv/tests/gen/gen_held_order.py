@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Writes the held-frame cases of the sync roles: launch across a loss of synchronization and a
 port-rate change (sync_loss_launch), and PCF slots beside RESERVE TT entries (pcf_tt_order)."""
+import random
 import sys
 
-from gen_cases import PEER, Case, common_regs
+from gen_cases import PEER, Case, be_frame, common_regs
 
 GEN = "dv/tests/gen/gen_held_order.py"
 PEER_HEX = PEER.replace(":", "")
@@ -135,8 +136,17 @@ def gen_pcf_tt_order():
     c.load_be(3, PEER_HEX, 64, 600, 4000, end)
     c.load_be(1, PEER_HEX, 64, 1514, 3000, end)
     c.load_be(1, PEER_HEX, 64, 160, 600, end)
+    # On ch1 (1G) a 1,000-byte and a minimum BE frame back to back before the first slot of each
+    # cycle, their write time swept by 30 ns: the second one, decided while the first is on the
+    # line, ends just before the slot (8,864 ns of line after the first starts), pushes the PCF
+    # back by its pad, and the RESERVE frame 800 ns after the slot must still be on time.
+    rng = random.Random(62)
+    for k in range(1, cycles):
+        t = k * ORDER_CC + 1000 - 9034 - 30 * k
+        c.host_frame("be", 2, t, be_frame(PEER, "02:00:00:00:00:01", 1000, rng))
+        c.host_frame("be", 2, t + 1, be_frame(PEER, "02:00:00:00:00:01", 60, rng))
     c.opt("run", 2 * ORDER_CC)
-    c.opt("max_cycles", (end + 1000000) // 2)
+    c.opt("max_cycles", (end + 1500000) // 2)  # SM readback waits for a quiet line
     c.write()
 
 
