@@ -429,7 +429,10 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
-      else if (tb_pcfchk_opt(a, v)) {
+      else if (!strcmp(a, "load_min")) {  // offered load (launch tests) and busy window (commits)
+        tb_cmtload_opt(a, v);
+        tb_line_opt(a, v);
+      } else if (tb_pcfchk_opt(a, v)) {
       } else if (tb_order_opt(a, v)) {
       } else if (tb_cmtload_opt(a, v)) {
       } else if (tb_early_opt(a, v)) {
