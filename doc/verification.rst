@@ -829,6 +829,41 @@ counters at 2,604 us, before either drop, and counted every missing replica as `
 model was wrong, not the design (nothing was lost uncounted). The case now sets HOL_TIMEOUT to
 500 us, drains until every head is resolved, and uses ``be_drop 3``.
 
+Testbench audit: decoding, slacks, counts and model-decided losses
+------------------------------------------------------------------
+
+=====================  ======================================================================
+hole                   now
+=====================  ======================================================================
+pcap files of most     ``vtest.sh`` decodes every pcap a run writes, one tshark call per file,
+tests never read       against its manifest; a mismatch or no tshark fails the test. Cut
+                       frames under 18 bytes (no header or no FCS for tshark) are matched by
+                       length. About 2-4 s a test.
+PAUSE hold slack 8 us  the frame in progress plus the documented pipeline (``units/mac.rst``,
+                       PAUSE and priority reaction): 151 / 737 / 7,177 ns at 10G / 1G / 100M;
+                       the release of a waiting frame keeps the case's 8 us (RC and TT first)
+priority slack 3 us    writer, sweep, shaper, settle and the frame in progress: 1,038 ns at 1G
+                       in the bench
+launch frame count     the testbench requires 10,000 measured TT frames for the XGMII and GMII
+                       targets whatever the case says; the held-order tests print their launch
+                       error as a per-frame check, not as the target
+commit count           a commit run under load without ``commit_min`` fails; 50 bench, 20
+                       flight (its case)
+offered load 90 %      ``opt load_min`` was taken by the commit-load options only, so the
+                       launch tests printed a line load of -nan and never compared the offered
+                       load; both checks now get it
+RX no_buffer           the RX pool ledger decides (Interpretations); a frame the block refuses
+                       where the pool certainly had room, or delivers where it certainly had
+                       none, fails
+BE drops at PAUSE      tb_tx_pause and tb_tx_pause_station follow the BE queues (``be_drop 3``)
+dead PHY losses        line capacity and queue order (Dead PHY clocks)
+load frames            scapy templates in the generators, periodic peer ES frames too
+=====================  ======================================================================
+
+Sensitivity, on a scratch copy of the model: with the BE pool and sum limits raised (96 to 192
+and 242 to 642 cells), tb_be_loop fails on its one refused frame (166,383 ns), which the real
+limits leave undecided (40..144 of 96 pool cells possibly held).
+
 Cover points
 ------------
 

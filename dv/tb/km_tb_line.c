@@ -164,7 +164,7 @@ void tb_line_final(void) {
     double offered = offered_load(ch);
     double span = util[ch].last_tt - util[ch].first_tt;
     double busy = span > 0.0 ? 100.0 * util[ch].busy_at_last_tt / span : 0.0;
-    printf("MEASURED run_%s line_load_ch%d = %.1f %% offered (target at least %llu %%), %.1f %% "
+    printf("MEASURED run_%s offered_load_ch%d = %.1f %% (target at least %llu %%), %.1f %% "
            "busy from the first to the last TT frame (%.0f us)\n", tb.test, ch, offered,
            (unsigned long long)load_min, busy, span / 1000.0);
     if (offered < (double)load_min)
