@@ -780,7 +780,7 @@ Environment additions:
 * ``opt be_drop 3`` (``kmm_es.c``, ``km_tb_txchk.c``): the model follows each channel's BE
   queue: a push while the queue holds the reference limit of replicas not yet released (the one
   on the line included, as an aborted one goes back to the head) drops (``q_drop``); the block
-  releases a frame at its done, up to the MAC and PHY tail (704 ns at 1G) before its end at the
+  releases a frame at its done, up to the MAC and PHY tail (724 ns at 1G) before its end at the
   pins, so a push at the limit inside that window may go either way, and is counted ``q_drop``
   if it never shows; a head that has not started HOL_TIMEOUT after it became head drops
   (``hol_drop``), the next head's time running from there; no other missing replica goes free.
