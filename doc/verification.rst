@@ -864,6 +864,22 @@ Sensitivity, on a scratch copy of the model: with the BE pool and sum limits rai
 and 242 to 642 cells), tb_be_loop fails on its one refused frame (166,383 ns), which the real
 limits leave undecided (40..144 of 96 pool cells possibly held).
 
+Runs (seeds of the make fragments, bench and flight builds of this branch): all 90 top-level
+tests and model_selftest, plus unit_crc32 for ``vtest.sh`` without pcaps. 88 pass; tb_tx_ifg_dic,
+tb_tx_bag_commit and tb_tx_resv_mix_10g fail as listed (``known_failures.txt``, the last at a new
+time). tb_commit_b and tb_commit_load_flight, listed before, pass with the new load frames
+(known issues, weaknesses). Figures: PAUSE holds 204.22 / 153.67 / 54.21 us with no BE start
+past the frame-in-progress slack, 2 pushes at the limit left either way (tb_tx_pause); no
+priority inversion at 1,038 ns (tb_rc_prio); 10,240 TT frames measured at 3.3 ns (XGMII,
+98.3 % offered) and 4.5 ns (GMII, 98.2 %); 52 of 52 and 22 of 22 commits on their named cycle;
+tb_be_loop and tb_be_reset each refuse one BE frame where the pool windows decide nothing, no
+frame against the rule in any test; tb_phy_dead_tx loses 6 and 2 frames (114.4 and 36.0 us of
+line) within the rule. Found by the new checks and fixed in the testbench: cut frames under 18
+bytes in the pcap check (tb_tx_hol, tb_commit_load), the shadowed ``load_min``, and
+tb_pcf_tt_order, whose pushed-back PCF case the new draws missed (now a swept BE pair, 16
+cycles). The pcap check adds 186 s over the 92 runs (about 2 s each, 5 % of their 3,534 CPU
+seconds). Unit benches other than unit_crc32 and the formal tasks were not run (untouched).
+
 Cover points
 ------------
 
