@@ -123,6 +123,18 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* tb_commit_b failed on a 1,264-byte BE frame aborted with no PREEMPT entry due: the scheduler
+  cut a lower frame for a RESERVE free-by time that had moved earlier after the frame started.
+  Fixed in the scheduler (a cut for a RESERVE guard only once the frame has crossed a PREEMPT
+  guard since its start); it passed on that fix with the earlier stimulus too. The fix leaves a
+  weakness: a RESERVE frame may start late when its guard moves earlier after a lower frame
+  started (listed below).
+* tb_commit_load_flight failed on a ch1 ``tt_empty`` count one above the model's: the
+  testbench stopped advancing the model at the counter readback while the block went on
+  staging empty slots; the readback now allows the active tables' slots staged until each
+  answer, and the test passes. The RESERVE frame 258.7 ns late of an earlier run was not
+  reproduced on the design before this round's scheduler fix either, with the earlier
+  stimulus; it is not explained.
 * tb_pcf_rc_jitter passes on the final design, but on an intermediate design of this round 15
   of 78 of the block's INs were refused at the peer SM (tc 17.3-24.4 us against MAX_TX_DELAY
   16 us): an IN that waited in the block for a maximum RC frame can wait again at the switch

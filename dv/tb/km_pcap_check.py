@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Decodes the testbench's pcap files with tshark and checks them against the manifests the
-testbench wrote beside them: frame count, destinations, Ethertypes, FCS status, VL destinations."""
+"""Decodes every pcap file in a test's output folder with tshark (one call per file) and checks it
+against the manifest the testbench wrote beside it: frame count, destinations, Ethertypes, lengths,
+FCS status, VL destinations."""
 import glob
 import os
 import subprocess
@@ -32,7 +33,7 @@ def decode(pcap):
     rows = []
     for line in out.splitlines():
         f = line.split("\t")
-        dst = int(f[0].replace(":", ""), 16)
+        dst = int(f[0].replace(":", ""), 16) if f[0] else None  # no header left: a cut frame
         etype = int(f[1].split(",")[0], 16) if f[1] else 0
         rows.append((dst, etype, f[2], int(f[3])))
     return rows
@@ -48,10 +49,15 @@ def check(pcap, errors):
         errors.append(f"{name}: tshark decodes {len(got)} frames, the testbench wrote {len(want)}")
     for i, (g, w) in enumerate(zip(got, want)):
         dst, etype, fcs, length = g
+        if dst is None:  # under 18 bytes tshark takes the last 4 as FCS and decodes no header
+            if w[3] >= 18 or length != w[3]:
+                errors.append(f"{name} frame {i + 1}: tshark decodes no header in {length} bytes, "
+                              f"written {w[3]} bytes")
+            continue
         if dst != w[0] or etype != w[1] or length != w[3]:
             errors.append(f"{name} frame {i + 1}: tshark {dst:012x} {etype:04x} {length}, "
                           f"written {w[0]:012x} {w[1]:04x} {w[3]}")
-        if fcs != ("1" if w[2] else "0"):
+        if fcs != ("1" if w[2] else "0") and not (fcs == "" and w[3] < 18):  # no room for an FCS
             errors.append(f"{name} frame {i + 1}: FCS status {fcs or 'none'}, expected "
                           f"{'good' if w[2] else 'bad'}")
         if ct_marker is not None and dst >> 16 == ct_marker and (dst & 0xFFFF) not in vls:
@@ -61,11 +67,13 @@ def check(pcap, errors):
 
 
 def main():
-    outdir, test = sys.argv[1], sys.argv[2]
-    pcaps = sorted(glob.glob(os.path.join(outdir, f"{test}_ch*_*.pcap")))
+    args = [a for a in sys.argv[1:] if not a.startswith("--")]
+    nonempty = "--nonempty" in sys.argv  # the tests of the pcap path itself need frames in each file
+    outdir = args[0]
+    pcaps = sorted(glob.glob(os.path.join(outdir, "*.pcap")))
     errors = []
     if not pcaps:
-        errors.append(f"no pcap files for {test} in {outdir}")
+        errors.append(f"no pcap files in {outdir}")
     total = {}
     for p in pcaps:
         try:
@@ -74,7 +82,7 @@ def main():
             errors.append(f"{p}: {e}")
     for name, n in total.items():
         print(f"pcap {name}: {n} frames")
-    if any(n == 0 for n in total.values()):
+    if nonempty and any(n == 0 for n in total.values()):
         errors.append("a pcap file holds no frame")
     for e in errors[:40]:
         print("pcap check:", e)

@@ -239,6 +239,9 @@ static void start_reset(void) {
   kmm_cfg_t run = tb.cfg;
   run.en = 0;
   uint64_t keep_jitter = tb.es.rc_jitter_max;
+  // receive pools before the reset, as far as the host saw them
+  int pool_errors = kmm_pool_judge(&tb.es, 0);
+  if (pool_errors) tb_error("RX pools before the reset: %d frames against the rule", pool_errors);
   kmm_es_free(&tb.es);
   kmm_es_init(&tb.es, &run);
   tb.es.rc_jitter_max = keep_jitter;
@@ -505,6 +508,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
         }
         tb.phase = TB_P_READBACK;
         tb_sb_be_absent();
+        tb_sb_pools();
         tb_txchk_be_dropped();
         if (tb.check_counters) tb_readback();
         tb_diag_readback();
@@ -573,15 +577,25 @@ void km_tb_host_tx_abort(int cls) { tb.host_cur[cls] = -1; }
 
 void km_tb_swap_seen(int sync_ok) { tb_commit_swap(sync_ok); }
 
+/* a host reader may run up to three cells (24 beats) ahead of the port, so a frame's cells may
+ * be freed once the port has taken its beat nbeats - 24 */
+#define TB_READER_AHEAD_BEATS 24
+#define TB_BEAT_RING 32
+static double rx_beat_t[3][TB_BEAT_RING];
+
 void km_tb_host_rx_byte(int cls, int i, int b) {
   if (i < (int)sizeof(tb.rxbuf[0])) tb.rxbuf[cls][i] = (uint8_t)b;
+  if (i % 8 == 0) rx_beat_t[cls][(i / 8) % TB_BEAT_RING] = tb.now_dut;
 }
 
 void km_tb_host_rx_frame(int cls, int ch, int vl, long long ts, int len) {
   kmm_frame_t f;
   f.len = len > (int)sizeof(f.b) ? (int)sizeof(f.b) : len;
   memcpy(f.b, tb.rxbuf[cls], (size_t)f.len);
-  tb_sb_rx(cls, ch, vl, (uint64_t)ts, &f);
+  int beats = (len + 7) / 8;
+  double free_lo =
+      beats > TB_READER_AHEAD_BEATS ? rx_beat_t[cls][(beats - 1 - TB_READER_AHEAD_BEATS) % TB_BEAT_RING] : 0.0;
+  tb_sb_rx(cls, ch, vl, (uint64_t)ts, &f, free_lo);
 }
 
 /* ---------------------------------------------------------------- PHY models */
@@ -734,6 +748,10 @@ int km_tb_final(const char *meas_name, int meas_rate) {
         snprintf(target, sizeof(target), "target %.0f ns", tb.tol_tt[meas_rate]);
       printf("MEASURED test %s = %.1f ns (%s) over %d TT frames, p99 %.1f ns%s\n", meas_name,
              worst, target, tb.nmeas, p99, tb.have_probe ? "" : ", time estimated from core cycles");
+      // the requirements measure the stated targets over 10,000 frames
+      if (meas_rate != KMM_RATE_100M && tb.nmeas < TB_LAUNCH_FRAMES)
+        tb_error("%s measured over %d TT frames, the target needs %d", meas_name, tb.nmeas,
+                 TB_LAUNCH_FRAMES);
     }
   }
   for (int k = 0; k < TB_ERR_KINDS && err_kind[k]; k++)

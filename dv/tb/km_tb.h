@@ -12,6 +12,7 @@
 extern "C" {
 #endif
 
+#define TB_LAUNCH_FRAMES 10000  /* TT frames the launch targets are measured over */
 #define TB_MAX_NET 8192
 #define TB_PHYQ 256
 #define TB_MAX_WB 65536
@@ -129,13 +130,12 @@ typedef struct {
   double bound[KMM_MAX_CH];         /* ns: 40 us + sum (20 + MFS) x 8 / bandwidth, capped */
   double jit_max[KMM_MAX_VL];       /* worst start after eligibility, ns */
   uint64_t jit_n[KMM_MAX_VL];
-  int prio_check;                   /* opt prio_check <slack ns> */
-  double prio_slack;
+  int prio_check;                   /* opt prio_check 1; slack from the pipeline (txchk) */
   uint64_t prio_viol;
   int tie_check;                    /* opt tie_check <pass ns>: same-level order by pass, VL */
   int nsent;
   tb_sent_t *sent;
-  int pause_check;                  /* opt pause_check <start slack ns> */
+  int pause_check;                  /* opt pause_check <release slack ns>; hold from the pipeline */
   double pause_slack;
   int npause[KMM_MAX_CH];
   tb_pause_t pause[KMM_MAX_CH][TB_MAX_PAUSE];
@@ -277,7 +277,7 @@ typedef struct {
   /* results */
   int errors, err_reported;
   uint64_t tx_seen[KMM_MAX_CH][KMM_NUM_CLS], rx_seen[3], tx_aborted[KMM_MAX_CH];
-  uint64_t be_absent[KMM_MAX_CH];   /* BE deliveries missing, to be found in no_buffer */
+  uint64_t be_absent[KMM_MAX_CH];   /* BE deliveries missing: the RX pool rule judges them */
   int nmeas;
   double *meas;                     /* TT start-of-frame errors, ns */
   int meas_rate;
@@ -304,11 +304,12 @@ void tb_wb_write_expect_err(uint32_t addr, uint32_t data);
 void tb_wb_read(uint32_t addr, int kind, int a, int b);
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err);
 void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof_dut, int err);
-void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f);
+void tb_sb_rx(int cls, int ch, int vl, uint64_t ts, const kmm_frame_t *f, double free_lo);
 int tb_sb_pending(double now_dut);  /* expectations not yet met and not yet overdue */
 void tb_sb_final(void);
 void tb_sb_reset_snapshot(void);    /* frames expected as a block reset begins */
 void tb_sb_be_absent(void);         /* pending BE deliveries are lost: account them */
+void tb_sb_pools(void);             /* judge every RX reservation by the pool rule */
 uint32_t tb_rand(void);
 double km_tb_clock_ppm(int seed, int id);  /* -100 .. +100 ppm from the seed */
 void tb_commit_poll(void);          /* issue due commits and their status reads */
@@ -348,6 +349,7 @@ void tb_diag_final(void);
 void tb_phy_tx_byte(int ch, int rate, int i);
 int tb_phy_tx_frame(int ch, int rate, double sof, const kmm_frame_t *f);
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later);
+void tb_phy_sent(int ch, const kmm_txexp_t *e, double sof);  /* a queue's frame reached the pins */
 uint64_t tb_phy_ctr_slack(int ch, int k);
 void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, int aborted);
 void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof);

@@ -108,40 +108,53 @@ static void add_host(int cls, int channel, uint64_t t, const kmm_frame_t *f) {
   if (t > tb.last_stim) tb.last_stim = t;
 }
 
-/* Background load drawn from the seed: 'load be <mask> <dest> <len_lo> <len_hi> <gap> <end>'
- * (gaps uniform in gap/2..3gap/2), 'load rc|tt <vl> <len> <period> <offset> <end>'. */
+/* Background load from a scapy template (the last field, destination through payload): 'load be
+ * <mask> <dest> <len_lo> <len_hi> <gap> <end> <template>' (gaps uniform in gap/2..3gap/2, lengths
+ * lo..hi from the seed), 'load rc|tt <vl> <len> <period> <offset> <end> <template>'. Each frame is
+ * the template's first len bytes with its index in the stream in the template's index field. */
+#define TB_LOAD_INDEX_AT 14
+
+static int load_template(const char *line, kmm_frame_t *tmpl, uint64_t dest, int len) {
+  const char *hex = strrchr(line, ' ');
+  if (!hex || hex_frame(hex + 1, tmpl) < len || len < TB_LOAD_INDEX_AT + 4 ||
+      kmm_dest(tmpl) != dest) {
+    tb_error("case: load record without a template of %d bytes to %012llx: %.60s", len,
+             (unsigned long long)dest, line);
+    return -1;
+  }
+  return 0;
+}
+
+static void load_frame(kmm_frame_t *f, const kmm_frame_t *tmpl, int len, uint32_t index) {
+  memcpy(f->b, tmpl->b, (size_t)len);
+  f->len = len;
+  for (int i = 0; i < 4; i++) f->b[TB_LOAD_INDEX_AT + i] = (uint8_t)(index >> (24 - 8 * i));
+}
+
 static void load_stream(const char *line) {
   char kind[16], cls[8];
   if (sscanf(line, "%15s %7s", kind, cls) != 2) return;
-  kmm_frame_t f;
-  memset(&f, 0, sizeof(f));
+  kmm_frame_t f, tmpl;
+  uint32_t index = 0;
   if (!strcmp(cls, "be")) {
     int mask, lo, hi;
     unsigned long long dest, gap, end;
-    if (sscanf(line, "%*s %*s %i %llx %i %i %llu %llu", &mask, &dest, &lo, &hi, &gap, &end) != 6)
+    if (sscanf(line, "%*s %*s %i %llx %i %i %llu %llu", &mask, &dest, &lo, &hi, &gap, &end) != 6 ||
+        load_template(line, &tmpl, dest, hi) < 0)
       return;
     for (uint64_t t = 0; t < end; t += gap / 2 + tb_rand() % (gap + 1)) {
-      f.len = lo + (int)(tb_rand() % (uint32_t)(hi - lo + 1));
-      kmm_put_mac(f.b, dest);
-      kmm_put_mac(f.b + 6, tb.cfg.station_mac);
-      f.b[12] = 0x88;
-      f.b[13] = 0xB5;  // local experimental
-      for (int i = 14; i < f.len; i++) f.b[i] = (uint8_t)tb_rand();
+      load_frame(&f, &tmpl, lo + (int)(tb_rand() % (uint32_t)(hi - lo + 1)), index++);
       add_host(KMM_CLS_BE, mask, t, &f);
     }
   } else {
     int vl, len;
     unsigned long long period, offset, end;
     if (sscanf(line, "%*s %*s %i %i %llu %llu %llu", &vl, &len, &period, &offset, &end) != 5 ||
-        vl >= tb.cfg.num_vl || period == 0)
+        vl >= tb.cfg.num_vl || period == 0 ||
+        load_template(line, &tmpl, (uint64_t)tb.cfg.ct_marker << 16 | tb.cfg.vl[vl].vl_id, len) < 0)
       return;
     for (uint64_t t = offset; t < end; t += period) {
-      f.len = len;
-      kmm_put_mac(f.b, (uint64_t)tb.cfg.ct_marker << 16 | tb.cfg.vl[vl].vl_id);
-      kmm_put_mac(f.b + 6, tb.cfg.station_mac);
-      f.b[12] = 0x88;
-      f.b[13] = 0xB6;
-      for (int i = 14; i < f.len; i++) f.b[i] = (uint8_t)tb_rand();
+      load_frame(&f, &tmpl, len, index++);
       add_host(cls_of(cls), vl, t, &f);
     }
   }
@@ -376,7 +389,8 @@ int tb_load_case(const char *path) {
         p.cs_lead = (uint32_t)kv_num(line, "lead", 2000);
         if (p.cold) p.sync = 1;
       } else {
-        // peer es <mask> <mac> [<vl id> <period> <offset> <len>]: periodic VL frames with SN
+        // peer es <mask> <mac> [<vl id> <period> <offset> <len> <template>]: periodic VL frames
+        // from a scapy template, padded, with SN
         unsigned vl_id = 0;
         unsigned long long period = 0, phase = 0;
         int len = 0;
@@ -386,6 +400,11 @@ int tb_load_case(const char *path) {
           p.period = period;
           p.phase = phase;
           p.len = len;
+          const char *hex = strrchr(line, ' ');
+          if (hex_frame(hex + 1, &p.tmpl) != len ||
+              kmm_dest(&p.tmpl) != ((uint64_t)tb.cfg.ct_marker << 16 | vl_id))
+            tb_error("case line %d: peer es without a template of %d bytes to VL %04x", lineno,
+                     len, vl_id);
         }
       }
       const char *osc = kv(line, "ppm");
@@ -416,10 +435,8 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;
       else if (!strcmp(a, "jitter_bound")) tb.txchk.jitter_bound = (int)v;
-      else if (!strcmp(a, "prio_check")) {
-        tb.txchk.prio_check = 1;
-        tb.txchk.prio_slack = (double)v;
-      } else if (!strcmp(a, "tie_check")) tb.txchk.tie_check = (int)v;
+      else if (!strcmp(a, "prio_check")) tb.txchk.prio_check = (int)v;
+      else if (!strcmp(a, "tie_check")) tb.txchk.tie_check = (int)v;
       else if (!strcmp(a, "pause_check")) {
         tb.txchk.pause_check = 1;
         tb.txchk.pause_slack = (double)v;
