@@ -31,12 +31,6 @@ failures, not counted.
   on the final design two RC frames of 305 bytes, one per channel, leave later than their jitter
   bound at 2.103 ms. Not diagnosed (the last scheduler and commit changes landed after its last
   pass).
-* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
-  back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
-  worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
-  idle count across held starts; within a run of four the deficit stays within 3 and is repaid
-  after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
-  break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
 * formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
   in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
@@ -121,6 +115,10 @@ Not covered by a project test
   frame staged from the armed bank and sent after the swap while the next commit is armed goes
   at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
   the suite.
+
+* The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched leaves the
+  MAC's two report inputs open (default 0), so only the top-level tests run it (tb_tx_ifg_dic,
+  tb_tx_tt_10g); no test reports a lane after the earlier launch time has passed.
 
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame

@@ -313,6 +313,10 @@ tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0 and tb_tx_lead_100m (LEAD 1
 the 400 us cycle, commit armed) pass; tb_commit_b fails on a ch0 frame aborted without a
 PREEMPT dispatch due (``known_issues.rst``).
 
+With held frames at 10G on lane 0 or 4 (the launch of a lane-4 /S/ 3 ns earlier), tb_tx_ifg_dic
+passes: 2,300 back-to-back gaps in 100 runs, 11 to 15 bytes, mean 11.870 (23 gaps a run, 12 a gap
+less 3), worst deficit 3; tb_tx_tt_10g passes at 4.1 ns.
+
 Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
 mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
 tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,

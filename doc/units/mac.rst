@@ -46,14 +46,22 @@ to /S/ (on GMII and MII /T/ becomes a tx_en-low byte).
 =========================  ================================================================
 case                       /S/ lane
 =========================  ================================================================
-held frame (meta.hold)     lane 0, and the word carries ``hold``
 rate differs from last     lane 0 (a word never mixes two rates)
-10 Gbit/s                  next lane 0 or 4; DIC: the IDLE chunk deletes up to 3 idles while
-                           the deficit stays within 0..3, otherwise PRE inserts them and the
-                           deficit drops by as many, held frames included (their lane-0 /S/
-                           repays it); a rate change clears it
+10 Gbit/s                  next lane 0 or 4, held frames too; DIC: the IDLE chunk deletes up
+                           to 3 idles while the deficit stays within 0..3, otherwise PRE
+                           inserts them and the deficit drops by as many; a rate change
+                           clears it
+held frame, 1G and 100M    lane 0
 1 Gbit/s, 100 Mbit/s       where the IFG ends, any lane
 =========================  ================================================================
+
+The word with a held frame's /S/ carries ``hold``. A held /S/ on lane 4 leaves 4 byte times
+(3.2 ns) after its word's edge, so the MAC reports the lane of every held /S/ to the scheduler
+(``txm_sch_held_sop_o`` with ``txm_sch_sop_lane4_o``, registered, one cycle after the PRE
+chunk), which steps that frame's launch 3 ns earlier (``units/sched.rst``, launch). Back-to-back
+held frames then keep the IFG between 9 and 15 bytes and average 12, like any other frames:
+69-byte held frames leave with gaps of 11, 11, 11 and 15 bytes, where lane 0 alone would need
+11, 11, 11 and 19.
 
 The last IFG word, if partly idle, stays in the packer until the next frame's PRE fills it.
 It holds only idles, so the PHY sends idle meanwhile. Every other word, including the /T/
@@ -72,6 +80,8 @@ txm_all_done_*          one per frame, in send order, the cycle after its /T/ wo
 txm_sta_evt_o           tx with tx_octets (destination through FCS, pad included) per sent
                         frame; abort per aborted frame; same cycle as done
 txm_sch_paused_o        PAUSE timer running, from the cycle after the load
+txm_sch_held_sop_o      one cycle per held frame, in send order, when its PRE chunk is formed;
+                        ``txm_sch_sop_lane4_o`` beside it: that /S/ is on lane 4
 txm_sta_diag_sent_o     with done, for a frame sent (not aborted) whose source is the station
                         address, Ethertype 0x88B5 and first payload byte 1: the diagnostic frame
 ======================  =====================================================================
@@ -186,7 +196,8 @@ Checks
 Bound checkers ``km_tx_mac_chk`` and ``km_rx_mac_chk`` (concurrent SVA):
 
 - transmit: output and input valid/ready stability, empty only at eop, held word has /S/ on
-  lane 0, 10G /S/ on lanes 0 and 4 only, at most one /S/ and one /T/ per word and never both,
+  lane 0 (10G: lane 0 or 4), a lane-4 report only with a held start, 10G /S/ on lanes 0 and 4
+  only, at most one /S/ and one /T/ per word and never both,
   /S/ only between frames, rate constant inside a frame, a done only for an accepted sop, at
   most 4 frames outstanding, a pending abort aims at a frame in flight, a held frame is never
   cut, skid and record queues never over- or underflow, packer fill bounds, PAUSE load and

@@ -77,7 +77,9 @@ MII sends each byte as two nibbles, low first. A slot that takes nothing from th
 a frame lasts one MII cycle, so a released frame is not delayed by the nibble phase.
 
 Launch hold: a head entry with hold waits (idle on the line) while the synchronized launch
-count equals the adapter's own count; when they differ it goes and the own count steps. Counts
+count equals the adapter's own count; when they differ it goes and the own count steps. At
+10G the held word's /S/ is on lane 0 or 4 (the scheduler steps a lane-4 launch earlier); at 1G
+and 100M on lane 0. Counts
 are 4-bit, one per adapter (index = ``km_rate_e``); at most ``LAUNCH_AHEAD_MAX`` = 2 launches
 may be outstanding (asserted).
 

@@ -132,8 +132,8 @@ A lower frame fits when all of these hold:
 
 ``proj_start = max(line_free, now + fill x word time + path_lat[rate] + 48 ns + pad)``; the
 48 ns cover the buffer read and the age of the pipelined projection. ``pad`` (7, 64, 640 ns) is
-8 byte times: the MAC packs frames into 8-byte words, so a held frame, which starts on lane 0,
-may wait up to 7 bytes after the frame before it, and a frame after an idle line first follows
+8 byte times: the MAC packs frames into 8-byte words, so a held frame, which starts on lane 0
+(10G: lane 0 or 4), may wait up to 7 bytes after the frame before it, and a frame after an idle line first follows
 the partly idle IFG word left in the packer; one byte covers the PHY clock phase. A held frame starts at
 ``max(proj_start, dispatch)`` and sets ``line_free`` to its end [T2]. Word time in 1/16 ns
 (103, 1024, 10240), byte time in 1/256 ns (205, 2048, 20480), both rounded up.
@@ -205,7 +205,12 @@ frames back for a few cycles. Held frames are not limited by it.
 
 Launch [T1]. Each held frame pushed gets one entry in the launch queue with its rate; at
 ``dispatch − launch_comp[rate]`` (a PCF: its ``launch``; compensated for the one-cycle step)
-the Gray count of that adapter steps. The queue runs whatever sync does.
+the Gray count of that adapter steps. The queue runs whatever sync does. The MAC reports each
+held frame's /S/ in push order (``txm_sch_held_sop_i``); one on lane 4 (10G,
+``txm_sch_sop_lane4_i``) leaves 3.2 ns after its word's edge, so its entry, if not yet stepped,
+moves 3 ns earlier (the nearest mean at the compare's 2 ns steps). The report comes a few
+cycles after the push; if it comes after the earlier time, the step follows at once. With the
+inputs left open, as in a bench without the MAC, the queue keeps the lane-0 times.
 
 Launch compensation and error. The Gray count changes at a core edge in
 ``[dispatch − launch_comp, dispatch − launch_comp + 2 ns)`` (the compare sees the time base
@@ -218,14 +223,15 @@ first flop moves the step to the next edge, inside the spread):
 =======  ======  =======================  ===========  ===============  ==================
 rate     T       Gray change to /S/       launch_comp  bound, silicon   simulated (top)
 =======  ======  =======================  ===========  ===============  ==================
-10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          3.3 ns (16 set)
-1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          4.5 ns (20 set)
+10G      6.4 ns  12.8 to 19.2 ns          17 ns        ±4.2 ns          4.1 ns
+1G       8 ns    16 to 24 ns              21 ns        ±5.0 ns          4.5 ns
 100M     40 ns   80 to 120 ns             101 ns       ±21 ns           not measured
 =======  ======  =======================  ===========  ===============  ==================
 
-The simulated figures are the top-level worst cases (README) with the cases' older settings
-of 16 and 20 ns, which shift the window by 1 ns: within ±4.2 and ±5.0 as derived. This assumes
-static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns.
+The simulated figures are the top-level worst cases (README), tb_tx_tt_10g and tb_tx_tt_1g
+with the cases' settings above: within the derived bounds (10G with lane-4 starts below). This assumes
+static pin delays calibrated out (PATH_LAT, TX_DELAY) and a time base at whole ns. A 10G held
+frame with /S/ on lane 4 steps 3 ns earlier for its 3.2 ns: its bound is −4.0 to +4.4 ns.
 
 Lateness (``km_sch_late``). A TT frame is late when its projected start at the decision, or the
 MAC's start of frame at its done (``/S/`` accepted + PATH_LAT), is past ``dispatch + bound``,
@@ -326,7 +332,8 @@ Checks
 ------
 
 Bound checkers: valid/ready stability on every request and stream, held list sorted and never
-overfilled, one launch step per held frame, no lower frame inside its guard (on the projection the fit
+overfilled, one launch step per held frame, no held start reported by the MAC before its push,
+no lower frame inside its guard (on the projection the fit
 was computed from, one cycle before the start), no lower frame
 past an armed commit boundary, no held frame pushed while a minimum frame still fits before it,
 the commit boundary never after the true one (by multiply, checker only), an abort only for a
@@ -349,7 +356,8 @@ ahead of it; six armed commits under BE load at 10G and 1G with the pin never in
 frame at the boundary. 100 Mbit/s was not run there.
 
 At the top level (bench configuration, RESERVE under full RC and BE load) the TT start error
-is 3.3 ns over 10,080 frames at 10 Gbit/s and 4.5 ns over 10,016 at 1 Gbit/s. Without the lane
+is 4.1 ns over 10,240 frames at 10 Gbit/s, with held frames on lane 0 or 4 (3.3 ns on an earlier
+run with lane 0 only), and 4.5 ns over 10,240 at 1 Gbit/s. Without the lane
 pad, frames after a lower frame started up to 7 bytes late (1G: 43 to 89 ns, counting a chain
 of lower frames whose projection began from an idle line), and a PREEMPT slot after a lower
 frame that just fitted was 27 ns late.

@@ -16,6 +16,8 @@ module km_tx_mac
     input  km_txmeta_t   sch_txm_meta_i,
     input  logic         sch_txm_abort_i,
     output logic         txm_sch_paused_o,
+    output logic         txm_sch_held_sop_o,   // a held frame's /S/ chunk formed
+    output logic         txm_sch_sop_lane4_o,  // with it: that /S/ is on lane 4
     // PAUSE from the receive MAC of the same port
     input  logic         rxm_txm_pause_vld_i,
     input  km_pause_t    rxm_txm_pause_i,
@@ -157,6 +159,7 @@ module km_tx_mac
   // start lane and deficit idle count
   logic to_lane0;
   logic [LANE_W-1:0] pre_skip;
+  logic [LANE_W-1:0] pre_lane;
   logic [1:0] misalign;
   logic [NBYTES_W-1:0] dic_delete;
 
@@ -180,8 +183,10 @@ module km_tx_mac
   assign data_n = short_frame ? pad_room : beat_bytes;
   assign count_sat = count_plus_lanes[LEN_W];  // a frame beyond the length field stops counting
 
-  // 10G: /S/ on lane 0 or 4; held frames and rate changes: lane 0; 1G/100M: any lane
-  assign to_lane0 = head_meta.hold || (head_meta.rate != last_rate_q);
+  // 10G: /S/ on lane 0 or 4, held frames too (the scheduler steps a lane-4 launch earlier);
+  // rate changes and held frames at 1G/100M: lane 0; other 1G/100M frames: any lane
+  assign to_lane0 = (head_meta.hold && (head_meta.rate != KM_RATE_10G))
+                 || (head_meta.rate != last_rate_q);
   always_comb begin
     if (to_lane0) begin
       pre_skip = LANE_W'(0) - lane_q;
@@ -191,6 +196,8 @@ module km_tx_mac
       pre_skip = '0;
     end
   end
+
+  assign pre_lane = lane_q + pre_skip;
 
   // DIC: delete up to 3 idles while the deficit allows, else the next /S/ inserts them
   assign misalign = lane_q[1:0] + tail2_len_q[1:0];  // lane of the ideal /S/, modulo 4
@@ -438,6 +445,17 @@ module km_tx_mac
       diag_q <= diag_beat0 && !head_beat.eop;
     end else if (fr_pop && (count_q == LEN_W'(LANES))) begin
       diag_q <= diag_q && diag_beat1;
+    end
+  end
+
+  // the scheduler's launch queue takes the lane of each held frame's /S/ in order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txm_sch_held_sop_o  <= 1'b0;
+      txm_sch_sop_lane4_o <= 1'b0;
+    end else begin
+      txm_sch_held_sop_o  <= meta_load && head_meta.hold;
+      txm_sch_sop_lane4_o <= meta_load && head_meta.hold && (pre_lane == LANE_W'(HALF_LANES));
     end
   end
 

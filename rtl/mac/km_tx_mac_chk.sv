@@ -12,6 +12,8 @@ module km_tx_mac_chk
     input km_txmeta_t sch_txm_meta_i,
     input logic sch_txm_abort_i,
     input logic txm_sch_paused_o,
+    input logic txm_sch_held_sop_o,
+    input logic txm_sch_sop_lane4_o,
     input logic rxm_txm_pause_vld_i,
     input km_pause_t rxm_txm_pause_i,
     input logic txm_all_done_vld_o,
@@ -98,9 +100,14 @@ module km_tx_mac_chk
                    sch_txm_beat_vld_i && !sch_txm_beat_i.eop |-> sch_txm_beat_i.empty == '0);
 
   // ---------------------------------------------------------------- framing
-  a_hold_on_lane0 :
+  // a held word carries its frame's /S/: lane 0, or lane 4 at 10G
+  a_hold_on_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   txm_phy_vld_o && txm_phy_xgmii_o.hold |-> start_lane[0]);
+                   txm_phy_vld_o && txm_phy_xgmii_o.hold |-> start_lane[0]
+                   || ((txm_phy_rate_o == KM_RATE_10G) && start_lane[HALF_LANES]));
+
+  a_lane4_with_held_sop :
+  assert property (@(posedge clk) disable iff (!rst_n) txm_sch_sop_lane4_o |-> txm_sch_held_sop_o);
 
   a_start_lane_10g :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +184,9 @@ module km_tx_mac_chk
   cover property (@(posedge clk) disable iff (!rst_n) sch_txm_abort_i);
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) word_acc && txm_phy_xgmii_o.hold);
+  c_hold_lane4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  word_acc && txm_phy_xgmii_o.hold && start_lane[HALF_LANES]);
   c_start_lane4 :
   cover property (@(posedge clk) disable iff (!rst_n) word_acc && start_lane[4]);
 
@@ -193,6 +203,8 @@ bind km_tx_mac km_tx_mac_chk u_chk (
     .sch_txm_meta_i     (sch_txm_meta_i),
     .sch_txm_abort_i    (sch_txm_abort_i),
     .txm_sch_paused_o   (txm_sch_paused_o),
+    .txm_sch_held_sop_o (txm_sch_held_sop_o),
+    .txm_sch_sop_lane4_o(txm_sch_sop_lane4_o),
     .rxm_txm_pause_vld_i(rxm_txm_pause_vld_i),
     .rxm_txm_pause_i    (rxm_txm_pause_i),
     .txm_all_done_vld_o (txm_all_done_vld_o),

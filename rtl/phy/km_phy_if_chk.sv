@@ -87,11 +87,15 @@ module km_phy_if_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     txm_phy_vld_i && tx_in_frame_q |-> txm_phy_rate_i == tx_frame_rate_q);
 
-  // a held frame starts with /S/ on lane 0, and only its first word carries hold
+  // a held frame starts with /S/ on lane 0 (at 10G also lane 4), and only its first word
+  // carries hold
   a_tx_hold_on_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    txm_phy_vld_i && txm_phy_xgmii_i.hold |-> txm_phy_xgmii_i.c[0]
-                                              && txm_phy_xgmii_i.d[7:0] == XGMII_START);
+    txm_phy_vld_i && txm_phy_xgmii_i.hold |-> (txm_phy_xgmii_i.c[0]
+                                              && txm_phy_xgmii_i.d[7:0] == XGMII_START)
+                                              || (txm_phy_rate_i == KM_RATE_10G
+                                              && txm_phy_xgmii_i.c[4]
+                                              && txm_phy_xgmii_i.d[39:32] == XGMII_START));
 
   a_tx_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,6 @@
 // Launch events of km_tt_sched [T1]: one per held frame pushed to the MAC, at dispatch -
-// launch_comp[rate], as one step of the Gray count of the adapter for the frame's rate.
+// launch_comp[rate], as one step of the Gray count of the adapter for the frame's rate; a
+// frame whose /S/ the MAC put on lane 4 steps 4 byte times earlier.
 module km_sch_launch
   import km_pkg::*;
 #(
@@ -12,8 +13,12 @@ module km_sch_launch
     input logic push_i,
     input km_sch_pkg::tcmp_t push_t_i,  // dispatch time
     input km_rate_e push_rate_i,
+    // the MAC started the oldest held frame it had not reported, /S/ on lane 4 or not
+    input logic held_sop_i,
+    input logic sop_lane4_i,
     output logic room_o,
     output logic step_o,  // a launch step this cycle
+    output logic step_early_o,  // that step was brought forward for a lane-4 /S/
     output logic [NUM_ADAPTER-1:0][LAUNCH_W-1:0] gray_o
 );
 
@@ -21,34 +26,68 @@ module km_sch_launch
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int CORE_NS = 2;  // the step shows one core cycle after the compare
+  // /S/ on lane 4 leaves 4 byte times (3.2 ns at 10G) after its word's edge; the compare sees
+  // time in 2 ns steps, so 3 ns is the nearest mean
+  localparam int LANE4_NS = 3;
   localparam int CNT_W = PTR_W + 1;
+  localparam int OPEN_W = CNT_W + 1;
+  localparam logic [OPEN_W-1:0] OPEN_MAX = '1;
 
   typedef struct packed {
-    tcmp_t    t;     // launch time
+    tcmp_t    t;      // launch time
     km_rate_e rate;
+    logic     early;  // brought forward for a lane-4 /S/
   } launch_t;
 
-  launch_t                                 fifo_q [DEPTH];
+  launch_t                                 fifo_q        [DEPTH];
   logic    [      PTR_W-1:0]               wptr_q;
   logic    [      PTR_W-1:0]               rptr_q;
   logic    [      CNT_W-1:0]               used_q;
+  // entries pushed whose start the MAC has not reported yet; saturates if the MAC never reports
+  logic    [     OPEN_W-1:0]               open_q;
+  logic    [      PTR_W-1:0]               sop_ptr;
+  logic                                    sop_in_queue;
+  logic                                    bring_forward;
   logic                                    due;
   launch_t                                 head;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] bin_q;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] gray_q;
 
-  assign head   = fifo_q[rptr_q];
+  assign head = fifo_q[rptr_q];
   // frames leave in dispatch order, so only the oldest needs a compare
-  assign due    = (used_q != '0) && t_ge(now_i, head.t);
+  assign due = (used_q != '0) && t_ge(now_i, head.t);
   assign room_o = used_q < CNT_W'(DEPTH);
   assign step_o = due;
+  assign step_early_o = head.early;
+
+  // The reported frame is the oldest open one: open_q entries back from the write pointer. One
+  // that has already stepped is no longer queued and needs nothing.
+  assign sop_ptr = wptr_q - PTR_W'(open_q);
+  assign sop_in_queue  = (open_q != '0) && (open_q <= OPEN_W'(used_q))
+                      && !(due && (sop_ptr == rptr_q));
+  assign bring_forward = held_sop_i && sop_lane4_i && sop_in_queue;
 
   always_ff @(posedge clk) begin
     if (push_i) begin
       fifo_q[wptr_q] <= '{
           t: push_t_i - tcmp_t'(launch_comp_i[push_rate_i]) - tcmp_t'(CORE_NS),
-          rate: push_rate_i
+          rate: push_rate_i,
+          early: 1'b0
       };
+    end
+    if (bring_forward) begin
+      fifo_q[sop_ptr].t     <= fifo_q[sop_ptr].t - tcmp_t'(LANE4_NS);
+      fifo_q[sop_ptr].early <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= '0;
+    end else if (push_i && !(held_sop_i && (open_q != '0))) begin
+      open_q <= (open_q == OPEN_MAX) ? open_q : open_q + OPEN_W'(1);
+    end else if (!push_i && held_sop_i && (open_q != '0)) begin
+      open_q <= open_q - OPEN_W'(1);
     end
   end
 

@@ -42,6 +42,12 @@ module km_tt_sched
     output km_txmeta_t                                     sch_txm_meta_o,
     output logic                                           sch_txm_abort_o,
     input  logic                                           txm_sch_paused_i,
+    // a held frame's /S/ formed in the MAC, and on lane 4; a bench without a MAC model leaves
+    // them open, and every held frame steps at its lane-0 time
+    // verilog_format: off  // default values: the port alignment does not take them
+    input  logic                                           txm_sch_held_sop_i = 1'b0,
+    input  logic                                           txm_sch_sop_lane4_i = 1'b0,
+    // verilog_format: on
     input  logic                                           txm_all_done_vld_i,
     /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
@@ -499,6 +505,7 @@ module km_tt_sched
   // ---------------------------------------------------------------- launch [T1]
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker: one step per held frame
   logic  launch_step;
+  logic  launch_early;
   /* verilator lint_on UNUSEDSIGNAL */
   tcmp_t launch_t;
 
@@ -515,8 +522,11 @@ module km_tt_sched
       .push_i       (go_held),
       .push_t_i     (launch_t),
       .push_rate_i  (held_rate),
+      .held_sop_i   (txm_sch_held_sop_i),
+      .sop_lane4_i  (txm_sch_sop_lane4_i),
       .room_o       (launch_room),
       .step_o       (launch_step),
+      .step_early_o (launch_early),
       .gray_o       (sch_phy_launch_gray_o)
   );
 

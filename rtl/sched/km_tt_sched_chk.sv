@@ -21,6 +21,8 @@ module km_tt_sched_chk
     input logic                              go_lower,
     input logic                              go_drop,
     input logic                              launch_step,
+    input logic                              launch_early,
+    input logic                              txm_sch_held_sop_i,
     input logic       [ NUM_LOWER-1:0]       restart,
     input guard_t                            guard_res,
     input guard_t                            guard_pre,
@@ -168,6 +170,22 @@ module km_tt_sched_chk
     (pushed_q - launched_q) <= CNT_W'(HELD_N) && !(launch_step && pushed_q == launched_q))
   else $error("km_tt_sched: launch steps and held frames disagree");
 
+  // The MAC reports held starts in push order, never one the scheduler has not pushed.
+  logic [CNT_W-1:0] held_sops_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_sops_q <= '0;
+    end else begin
+      held_sops_q <= held_sops_q + CNT_W'(txm_sch_held_sop_i);
+    end
+  end
+
+  a_held_sop_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    txm_sch_held_sop_i |-> held_sops_q != pushed_q)
+  else $error("km_tt_sched: the MAC reports a held start the scheduler has not pushed");
+
   // ---------------------------------------------------------------- PCF launch and tc
   localparam int CORE_NS = 2;  // the launch step shows one core cycle after its compare
   localparam int TC_FRAC_W = 16;
@@ -190,12 +208,17 @@ module km_tt_sched_chk
   else $error("km_tt_sched: PCF pushed after its launch event was due");
 
   // Launch steps come in push order; a PCF's step comes in the first cycle its time is reached.
+  // A lane-4 /S/ brings it forward by up to 3 ns: the MAC may report the lane after the earlier
+  // time has passed.
+  localparam int LANE4_NS = 3;
   tcmp_t [HELD_N-1:0] step_t_q;
   logic  [HELD_N-1:0] step_pcf_q;
   tcmp_t              now_prev_q;
   tcmp_t              step_t;
+  tcmp_t              step_t_lo;
 
-  assign step_t = step_t_q[launched_q[PTR_W-1:0]];
+  assign step_t    = step_t_q[launched_q[PTR_W-1:0]];
+  assign step_t_lo = step_t - (launch_early ? tcmp_t'(LANE4_NS) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +238,7 @@ module km_tt_sched_chk
   a_pcf_step_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     launch_step && step_pcf_q[launched_q[PTR_W-1:0]] |-> t_ge(
-      now, step_t
+      now, step_t_lo
   ) && !t_ge(
       now_prev_q, step_t
   ))
@@ -345,6 +368,8 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .go_lower           (go_lower),
     .go_drop            (go_drop),
     .launch_step        (launch_step),
+    .launch_early       (launch_early),
+    .txm_sch_held_sop_i (txm_sch_held_sop_i),
     .restart            (restart),
     .guard_res          (guard_res),
     .guard_pre          (guard_pre),

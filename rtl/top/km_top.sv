@@ -193,6 +193,8 @@ module km_top
   km_txmeta_t      [NUM_CH-1:0]        sch_txm_meta;
   logic            [NUM_CH-1:0]        sch_txm_abort;
   logic            [NUM_CH-1:0]        txm_sch_paused;
+  logic            [NUM_CH-1:0]        txm_sch_held_sop;
+  logic            [NUM_CH-1:0]        txm_sch_sop_lane4;
   logic            [NUM_CH-1:0]        txm_all_done_vld;
   km_txdone_t      [NUM_CH-1:0]        txm_all_done;
   logic            [NUM_CH-1:0]        rxm_txm_pause_vld;
@@ -531,6 +533,8 @@ module km_top
       .sch_txm_meta_o         (sch_txm_meta[c]),
       .sch_txm_abort_o        (sch_txm_abort[c]),
       .txm_sch_paused_i       (txm_sch_paused[c]),
+      .txm_sch_held_sop_i     (txm_sch_held_sop[c]),
+      .txm_sch_sop_lane4_i    (txm_sch_sop_lane4[c]),
       .txm_all_done_vld_i     (txm_all_done_vld[c]),
       .txm_all_done_i         (txm_all_done[c]),
       .phy_sch_fill_i         (phy_sch_fill[c]),
@@ -552,6 +556,8 @@ module km_top
       .sch_txm_meta_i     (sch_txm_meta[c]),
       .sch_txm_abort_i    (sch_txm_abort[c]),
       .txm_sch_paused_o   (txm_sch_paused[c]),
+      .txm_sch_held_sop_o (txm_sch_held_sop[c]),
+      .txm_sch_sop_lane4_o(txm_sch_sop_lane4[c]),
       .rxm_txm_pause_vld_i(rxm_txm_pause_vld[c]),
       .rxm_txm_pause_i    (rxm_txm_pause[c]),
       .txm_all_done_vld_o (txm_all_done_vld[c]),

@@ -85,7 +85,7 @@ named) and `make synth`. Targets are the requirements' figures.
 
 | figure | measured | target | where |
 |---|---|---|---|
-| TT start of frame against its scheduled time, XGMII, media reservation, 1,518-byte RC and 1,514-byte BE frames in the mix, about 98 % of the line offered (94.7 % busy) | 3.3 ns worst over 10,240 frames (the test fails below 10,000) | 16 ns | `make test`, tb_tx_tt_10g |
+| TT start of frame against its scheduled time, XGMII, media reservation, 1,518-byte RC and 1,514-byte BE frames in the mix, about 98 % of the line offered (94.7 % busy) | 4.1 ns worst over 10,240 frames (the test fails below 10,000) | 16 ns | `make test`, tb_tx_tt_10g |
 | same on GMII (about 98 % offered, 84.3 % busy) | 4.5 ns worst over 10,240 frames | 24 ns | `make test`, tb_tx_tt_1g |
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.9 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
