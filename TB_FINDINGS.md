@@ -84,3 +84,20 @@ window -16.0 to -305.0 from dispatch, behind -1
 By the specification the late end of the window should include the stream, like line 57:
 `hi = max(d, l->free + stream + margin) + bound`. That is d + 74.5 ns here, and the block's
 start at −0.6 ns is inside the window.
+
+## tb_tx_tt_10g and tb_tx_tt_1g: the offered-load check never runs
+
+Run: `make run_tb_tx_tt_10g` (seed 13) prints
+
+```
+MEASURED run_tb_tx_tt_10g line_load_ch0 = -nan % (target 90 %), -nan % in frames sent whole, over 0 us
+```
+
+The case has `opt load_min 90`. `dv/tb/km_tb_case.c` lines 417-419 pass an option to
+`tb_cmtload_opt()` before `tb_line_opt()`, and `tb_cmtload_opt()` (`km_tb_cmtload.c` line 18) also
+takes `load_min`. So the commit-load window is used, and it is empty in a case without commits
+(`win` = 0, load = NaN). `km_tb_line.c`'s `load_min` stays 0. The check
+`if (load < (double)cl.load_min)` is false for NaN, so it passes without measuring. The offered
+and busy shares that `km_tb_line.c` would print (`line_load_chN = ... % offered`) are not printed
+at all. A check that cannot run should fail. Found while looking at the tb_tx_tt_10g result; the
+block is not involved.
