@@ -22,15 +22,17 @@ failures, not counted.
   a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
   goes away is the newest rule) or a testbench bank window that closes too early. The aborted
   frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
-* tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
-  the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
-  (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
-  (-16.0 to -303.8 ns). The start is inside the launch bound; the window looks like the
-  model's (a SHUFFLE window after a cut frame's rest), not diagnosed.
-* tb_tx_bag_commit (seed from tx_line.mk; passed on the scheduler's branch earlier this round):
-  on the final design two RC frames of 305 bytes, one per channel, leave later than their jitter
-  bound at 2.103 ms. Not diagnosed (the last scheduler and commit changes landed after its last
-  pass).
+* tb_tx_resv_mix_10g (seed 62): a ch1 SHUFFLE frame of VL 23 starts 3.6 ns before its dispatch
+  (909,174 ns; 0.6 ns before held frames took lane 4) on a free line, against a window of -16.0
+  to -307.0 ns. The cause is in the
+  testbench's line model, not the block: a BE frame cut at 208 bytes ended 388 ns before the
+  dispatch, and ``kmm_tt_launch`` counts the cut frame's stream when it picks the SHUFFLE branch
+  but leaves it out of that branch's late end (``l->free + margin + bound``), so the window is
+  inverted. The start at the dispatch is the one ``units/sched.rst`` gives (``TB_FINDINGS.md``).
+* tb_tx_bag_commit: two RC frames of 305 bytes, one per channel, leave at 2.103 ms, later than
+  the model's jitter bound. The block sends them at first eligibility + the new BAG of 2 ms, as
+  ``units/sched.rst`` and the case say. The model's ``rc_pace`` restarts pacing at the arrival
+  when the BAG changed, so it expects 0.253 to 0.753 ms (``TB_FINDINGS.md``).
 
 * formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
   in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
@@ -152,7 +154,8 @@ Weaknesses
   queued when its VL becomes TT (outside the rule); line load counts aborted frames (also
   MEASURED without them); no receive traffic (tb_commit covers receive windows across commits).
 * Model simplifications: the RC pacing restart on a BAG change is taken at admission, not when
-  the frame reaches its queue's head; a TT frame counts against ``ref_limit`` until its start at
+  the frame reaches its queue's head (the block does not restart: it paces from the last release
+  at the new BAG, which is why tb_tx_bag_commit fails); a TT frame counts against ``ref_limit`` until its start at
   the pins (the block releases it after its end).
 
 * Testbench: the TT start window behind another TT frame allows its line end plus the lane

@@ -81,6 +81,11 @@ line free 908785.8 (dispatch - 388.2)
 window -16.0 to -305.0 from dispatch, behind -1
 ```
 
+On the RTL with lane-4 held starts at 10G (`make run_tb_tx_resv_mix_10g`, same seed) the same
+frame starts 3.6 ns before its dispatch. Its launch moved 3 ns earlier for a lane-4 /S/, and
+that moved the /S/ word one PHY cycle earlier, which is inside the launch spread. The window is
+again inverted (−16.0 to −307.0 ns).
+
 By the specification the late end of the window should include the stream, like line 57:
 `hi = max(d, l->free + stream + margin) + bound`. That is d + 74.5 ns here, and the block's
 start at −0.6 ns is inside the window.
