@@ -74,6 +74,7 @@ sch_buf_cmd                         km_rd_cmd_t          send or drop a queue he
 buf_sch_beat + buf_sch_meta         km_beat_t, meta      frame bytes destination through SN
 sch_txm_beat + sch_txm_meta         km_beat_t, meta      buffer or PCF frame, rate and hold tagged
 txm_all_done                        km_txdone_t          per frame, in send order: done or aborted
+txm_sch_held_sop, _sop_lane4        pulse, bit           per held frame's /S/ in the MAC: on lane 4 (10G)
 txm_phy_xgmii + txm_phy_rate        km_xgmii_t           line words with hold; rate changes between frames
 sch_phy_launch_gray[c][3]           Gray count           one step per held frame, per adapter
 phy_rxm_xgmii, phy_rxm_sfd          km_xgmii_t, pulse    received words; one pulse per SFD
