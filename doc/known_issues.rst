@@ -16,19 +16,13 @@ failures, not counted.
   and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
   Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
   gone.
-* tb_commit_b (passed before this round's scheduler changes): a 1,264-byte BE frame on ch0
-  is aborted (/E/ or TX_ER) at 1,583,271 ns where no bank of the commit (active, armed or
-  retired) has a PREEMPT entry on ch0 ("aborted frame without preemption"). Not diagnosed:
-  a spurious abort of the scheduler (the abort for a RESERVE free-by time once a PREEMPT frame
-  goes away is the newest rule) or a testbench bank window that closes too early. The aborted
-  frame is requeued, so nothing is lost, but the abort has no cause the specification gives.
 * tb_tx_resv_mix_10g (seed 62): a ch1 SHUFFLE frame of VL 23 starts 3.6 ns before its dispatch
   (909,174 ns; 0.6 ns before held frames took lane 4) on a free line, against a window of -16.0
-  to -307.0 ns. The cause is in the
-  testbench's line model, not the block: a BE frame cut at 208 bytes ended 388 ns before the
-  dispatch, and ``kmm_tt_launch`` counts the cut frame's stream when it picks the SHUFFLE branch
-  but leaves it out of that branch's late end (``l->free + margin + bound``), so the window is
-  inverted. The start at the dispatch is the one ``units/sched.rst`` gives (``TB_FINDINGS.md``).
+  to -307.0 ns. The cause is in the testbench's line model, not the block: a BE frame cut at
+  208 bytes ended 388 ns before the dispatch, and ``kmm_tt_launch`` counts the cut frame's
+  stream when it picks the SHUFFLE branch but leaves it out of that branch's late end
+  (``l->free + margin + bound``), so the window is inverted. A start at the dispatch, within the
+  launch bound, is what ``units/sched.rst`` gives (``TB_FINDINGS.md``).
 * tb_tx_bag_commit: two RC frames of 305 bytes, one per channel, leave at 2.103 ms, later than
   the model's jitter bound. The block sends them at first eligibility + the new BAG of 2 ms, as
   ``units/sched.rst`` and the case say. The model's ``rc_pace`` restarts pacing at the arrival

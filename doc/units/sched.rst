@@ -187,14 +187,17 @@ has ended. The abort (``sch_txm_abort_o``, one cycle) therefore leads by the str
          ≈ x 0.344 (10G), x 0.035 (1G), x 0.0035 (100M)  shift-add, ~10 % over for buffer gaps
   abort when  rec_end + pad > guard  and  line_now + tail[rate] + stream + 32 ns >= guard
   guard = the PREEMPT free-by time, or the RESERVE one: a frame started to be cut for a PREEMPT
-          frame that then goes away (empty pop, sync loss) is cut for the reservation
+          frame that then goes away (empty pop, sync loss) is cut for the reservation; one
+          that never crossed a PREEMPT guard is not cut for a RESERVE guard
   tail = one word (MAC output slot) + /E/ /T/ + IFG (28 bytes) + 16 ns + pad = 52, 368, 3536 ns
 
 Then the stream ends, /E/ /T/ and the IFG are out and the PREEMPT frame is staged before it
 is due. No abort is sent before the frame's sop has reached the MAC (it would be ignored). A
 lower frame that would need an abort already at its start does not start (the cut rule
-above). ``line_free`` moves to ``line_now + tail``. The done with ``aborted`` marks its queue
-as restarting under the reservation rule.
+above). A frame that fitted its RESERVE guard is never cut for it: ``rec_end`` comes from the
+projection of the start cycle, one cycle newer than the fit's, and may lie past the guard by
+what the projection moved in that cycle. ``line_free`` moves to ``line_now + tail``. The done
+with ``aborted`` marks its queue as restarting under the reservation rule.
 
 Commit. While ``armed``, no lower frame starts whose projected end is after the start of
 communication cycle ``target_cc``, since the port rate may change there (the rate table is

@@ -64,16 +64,20 @@ module km_sch_preempt
   assign rem_diff = rec_end_q - line_now_i;
 
   // A frame started to be cut for a PREEMPT is cut for the RESERVE behind it if that PREEMPT
-  // frame goes away (empty pop, sync loss): the reservation still holds.
+  // frame goes away (empty pop, sync loss): the reservation still holds. A frame that fitted
+  // the RESERVE guard is not cut for it: the end recorded at its start comes from a projection
+  // one cycle newer than the fit's and can lie past the guard by that cycle's move, which the
+  // projection margin covers.
   logic pre_cross;
   logic res_cross;
   logic pre_due;
   logic res_due;
+  logic rec_pre_q;  // the tracked frame has crossed a PREEMPT guard: started to be cut
 
   assign pre_cross = guard_pre_i.vld && !t_ge(guard_pre_i.t, rec_end_q);
-  assign res_cross = guard_res_i.vld && !t_ge(guard_res_i.t, rec_end_q);
-  assign pre_due   = t_ge(line_trig_q, guard_pre_i.t);
-  assign res_due   = t_ge(line_trig_q, guard_res_i.t);
+  assign res_cross = guard_res_i.vld && !t_ge(guard_res_i.t, rec_end_q) && (rec_pre_q || pre_cross);
+  assign pre_due = t_ge(line_trig_q, guard_pre_i.t);
+  assign res_due = t_ge(line_trig_q, guard_res_i.t);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,6 +140,7 @@ module km_sch_preempt
       rec_rate_q    <= KM_RATE_10G;
       rec_sop_q     <= 1'b0;
       rec_aborted_q <= 1'b0;
+      rec_pre_q     <= 1'b0;
       rec_age_q     <= '0;
       abort_q       <= 1'b0;
     end else begin
@@ -147,8 +152,12 @@ module km_sch_preempt
         rec_rate_q    <= rate_i;
         rec_sop_q     <= 1'b0;
         rec_aborted_q <= 1'b0;
+        rec_pre_q     <= guard_pre_i.vld && !t_ge(guard_pre_i.t, start_end_i);
         rec_age_q     <= '0;
       end else begin
+        if (pre_cross) begin
+          rec_pre_q <= 1'b1;
+        end
         if (rec_done) begin
           rec_vld_q <= 1'b0;
         end else if (abort_go) begin
