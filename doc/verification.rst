@@ -315,8 +315,9 @@ PREEMPT dispatch due (``known_issues.rst``).
 
 With held frames at 10G on lane 0 or 4 (the launch of a lane-4 /S/ 3 ns earlier), tb_tx_ifg_dic
 passes: 2,300 back-to-back gaps in 100 runs, 11 to 15 bytes, mean 11.870 (23 gaps a run, 12 a gap
-less 3), worst deficit 3; tb_tx_tt_10g passes at 4.1 ns. That change alone made tb_commit fail
-as tb_commit_b did: a ch0 BE frame aborted with no PREEMPT entry in any bank. The scheduler cut
+less 3), worst deficit 3; tb_tx_tt_10g passes at 4.1 ns. On that change tb_commit (which passed
+in the last CI run before it) failed as tb_commit_b did: a ch0 BE frame aborted with no PREEMPT
+entry in any bank. The scheduler cut
 any lower frame whose recorded end crossed a RESERVE guard, and that end, from the start cycle's
 projection, can lie a cycle past a guard the frame fitted. With the cut for a RESERVE guard
 limited to frames that crossed a PREEMPT guard, tb_commit and tb_commit_b pass (no frame
