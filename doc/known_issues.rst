@@ -10,12 +10,10 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.1 / 91.0 / 93.3 %, but
-  a RESERVE TT frame on ch0 at 1 Gbit/s starts 258.7 ns after its dispatch (2.825 ms, offset
-  141 ns of a cycle two after a swap, behind a PREEMPT entry at 17.8 µs of the cycle before),
-  and ch1 ``tt_empty`` reads 80 against the model's 79. Neither is diagnosed (block or model).
-  Same result on the latest settle change; the ``tt_flush`` counts of the earlier runs are
-  gone.
+* tb_commit_load_flight: 22 of 22 commits on their named cycle, load 92.6 / 92.2 / 93.1 %, but
+  ch1 ``tt_empty`` reads 80 against the model's 79. Not diagnosed (block or model). The late
+  RESERVE TT frame of the earlier runs (258.7 ns at 2.825 ms, ch0 at 1 Gbit/s) is gone since
+  held frames take lane 4 at 10G and the RESERVE cut rule changed.
 * tb_tx_resv_mix_10g (seed 62): a ch1 SHUFFLE frame of VL 23 starts 3.6 ns before its dispatch
   (909,174 ns; 0.6 ns before held frames took lane 4) on a free line, against a window of -16.0
   to -307.0 ns. The cause is in the testbench's line model, not the block: a BE frame cut at
