@@ -1,7 +1,8 @@
 # Testbench and model findings of the transmit path
 
-Failures whose cause is in the reference model, not in the RTL. The model and testbench were
-not changed here.
+Test results whose cause is in the reference model or the testbench, not in the RTL. The model
+and testbench were not changed here. The probes named below are small C programs built outside
+the repository against the unchanged model sources. They are not committed.
 
 ## tb_tx_bag_commit: the model restarts RC pacing when a commit changes the BAG
 
@@ -37,7 +38,7 @@ model elig frame1 102992 frame2 252992 (t_max 752992 with rc_jitter_max 500000)
 ```
 
 so the model expects the second frame between 252,992 and 752,992 ns, and the block's start at
-2,103,289 ns is flagged. By the specification the condition should be only
+2,103,289 ns is flagged. The final RTL of this branch fails the same way, at the same times. By the specification the condition should be only
 `es->rc_elig_valid[v] && es->rc_elig[v] + bag > elig` (last eligibility + the active BAG, or
 the arrival if later). That is what the model computed before the commit that added
 `rc_pace()`. Then `t_min` = 2,102,992 ns and `t_max` = 2,602,992 ns, and the block's start is
