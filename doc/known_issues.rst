@@ -24,12 +24,6 @@ failures, not counted.
   without the commit the same case keeps sending BE. The specification promises the swap on
   the target from the point of no return on (``units/host.rst``); a loss at the target's own
   start (CC_LOG2 0, tb_commit_sync_frozen) swaps on time, with ``sync_ok`` still high.
-* tb_tx_ifg_dic: back-to-back held 69-byte frames at 10 Gbit/s leave in runs of four, 1,800
-  back-to-back gaps in 600 runs where the check needs 2,254, every gap 11 bytes (mean 11.000,
-  worst run deficit 3); the only error is the gap count. The transmit MAC now keeps the deficit
-  idle count across held starts; within a run of four the deficit stays within 3 and is repaid
-  after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
-  break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
 * formal_host_tbus.prove_late (``make formal``) and formal_sva_host_tbus_late (``make test``):
   the table bus has no tag, so an owner that answers a timed-out request late ends the next
@@ -116,6 +110,10 @@ Not covered by a project test
   at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
   the suite.
 
+* The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched leaves the
+  MAC's two report inputs open (default 0), so only the top-level tests run it (tb_tx_ifg_dic,
+  tb_tx_tt_10g); no test reports a lane after the earlier launch time has passed.
+
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
   was late, so the case was not produced at the top level.
@@ -160,7 +158,8 @@ Weaknesses
   queued when its VL becomes TT (outside the rule); line load counts aborted frames (also
   MEASURED without them); no receive traffic (tb_commit covers receive windows across commits).
 * Model simplifications: the RC pacing restart on a BAG change is taken at admission, not when
-  the frame reaches its queue's head; a TT frame counts against ``ref_limit`` until its start at
+  the frame reaches its queue's head (the block does not restart: it paces from the last release
+  at the new BAG, which is why tb_tx_bag_commit fails); a TT frame counts against ``ref_limit`` until its start at
   the pins (the block releases it after its end).
 
 * Testbench: the TT start window behind another TT frame allows its line end plus the lane
