@@ -156,7 +156,7 @@ package km_pkg;
     logic               origin_vld;                 // set the integration-cycle origin [S6]
     logic [31:0]        origin_ic;
     km_ns_t             origin_start;
-    logic               origin_clear;               // sync lost: cycles invalid (free role keeps them)
+    logic               origin_clear;               // sync lost: cycles coast on local time to the next origin
     logic               sync_ok;                    // level: SYNC or STABLE
   } km_tctl_t;
 
