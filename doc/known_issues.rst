@@ -28,14 +28,6 @@ failures, not counted.
   sent again whole. The case without its reset and commits (same seed) cuts the same frame, so
   the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
   after the reset (frames, counters, two commits) passes.
-* tb_commit_sync_frozen_mid: a commit frozen (past its point of no return) does not land on its
-  target when sync is lost between the point and the target: the restart clears the cycle
-  origin (``units/time.rst``), so the target's cycle pulse never comes; COMMIT_STATUS reads
-  ARMED, LOCKED, FROZEN 7 us after the target's start, and the commit ends later without a
-  swap. While it waits, neither channel sends an RC or BE frame for the whole loss (140 µs);
-  without the commit the same case keeps sending BE. The specification promises the swap on
-  the target from the point of no return on (``units/host.rst``); a loss at the target's own
-  start (CC_LOG2 0, tb_commit_sync_frozen) swaps on time, with ``sync_ok`` still high.
 * tb_tx_resv_mix_10g (seed 62; passed on the scheduler's branch before the PREEMPT cut rule and
   the bank-of-entry rate): a ch1 SHUFFLE frame of VL 23 starts 0.6 ns before its dispatch
   (909,174 ns) on a free line, and the testbench's line model gives it an inverted window
@@ -108,7 +100,7 @@ Not covered by a project test
 * A move still waiting for the buffer's pass at the point of no return (code 11): no top-level
   test. A commit armed while sync is lost (code 14) and re-checked when sync returns are
   tb_commit_sync_lost and _return (the re-check seen only through its outcome); a sync loss
-  after the point is tb_commit_sync_frozen (passes) and _frozen_mid (fails, above).
+  after the point is tb_commit_sync_frozen and _frozen_mid (both pass).
 * Settle round robin: with two channels (unit_buf_mgr) the bench cannot tell round robin from
   a fixed priority (the channel just served asks again a cycle after its answer); only
   unit_buf_mgr_flight (three channels) shows the order.

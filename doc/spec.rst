@@ -155,6 +155,12 @@ an expired time compares as past. Synchronized time is (integration cycle,
 times and transmit stamps refer to start of frame (/S/, the first preamble octet) at the PHY
 interface; receive stamps to the SFD there. Static delays per port and rate are registers.
 
+Loss of synchronization (SM, SC role): the integration and communication cycles keep counting
+on local time from the last origin, with ``sync_ok`` low. TT staging stops (frames already
+staged are launched, [T1]); RC and BE traffic keeps flowing, acceptance windows keep their
+cycle, and a commit past its point of no return swaps at its target's local start. The next
+origin (integration, or CA) restarts the cycles on the network's timeline (``units/time.rst``).
+
 Tables
 ------
 

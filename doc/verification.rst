@@ -1151,21 +1151,19 @@ tb_reset_integrate         bench 10G   SC; reset while the first INs are in the 
 =========================  ==========  ========================================================
 
 Results (seeds as in ``stall_reset.mk``): tb_stall_commit, tb_commit_sync_lost,
-tb_commit_sync_return, tb_commit_sync_frozen, tb_reset_armed, tb_reset_transition and
-tb_reset_integrate pass. Two fail (``known_failures.txt``):
+tb_commit_sync_return, tb_commit_sync_frozen, tb_commit_sync_frozen_mid, tb_reset_armed,
+tb_reset_transition and tb_reset_integrate pass. One fails (``known_failures.txt``):
 
 * tb_reset_tt_rc, on one frame before its reset: a 905-byte RC frame of VL 0x0D0B on ch0
   starts 5,239 ns into cycle 3 and is cut at 736 bytes (/E/), 170 ns before a RESERVE dispatch
   at 6,000 ns, with no PREEMPT entry in any bank and no commit issued yet; it is sent again
   whole. The same case without its reset and commits (same seed) shows the same cut.
   Everything after the reset passes.
-* tb_commit_sync_frozen_mid: 7 us after the target cycle's start COMMIT_STATUS reads
-  0x00000143 (ARMED, LOCKED, FROZEN, no swap); no swap is seen for that commit at all (the
-  sync loss clears the cycle origin, so the target's cycle pulse never comes); it ends without
-  a swap before the next commit, whose swap then leaves bank 0 active, not bank 1. From the
-  loss (499.9 us) until TT dispatch resumes (639.9 us) neither channel sends an RC or BE frame;
-  the same case without its commits sends 25 BE frames a channel in that time. Later errors (TT frames at bank 0 offsets, port tx
-  counts) follow from the missing swap.
+* tb_commit_sync_frozen_mid failed before the time base kept its cycles through a loss of sync
+  (``units/time.rst``): the target's cycle pulse never came, COMMIT_STATUS read 0x00000143 7 us
+  after the target's start, and no RC or BE frame left during the loss. It now passes: the swap
+  lands on the target's local start without ``sync_ok`` and each channel sends 26 BE frames
+  during the loss (seed 89).
 
 Run time 8-62 s each (one core, shared build).
 

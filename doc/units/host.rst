@@ -103,8 +103,9 @@ swap                    on ``cc_pulse`` with ``cc_num == target_cc``, with ``syn
                         ``armed = 0``
 cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the point of
                         no return: code 13 (the checks and the target used the old length)
-sync lost               no swap without ``sync_ok`` unless FROZEN; a new cycle origin when sync
-                        returns is a jump (re-check, code 11 if the lead is lost)
+sync lost               no swap without ``sync_ok`` unless FROZEN; the cycles coast on local time
+                        (``time.rst``), so a FROZEN target swaps at its local start; a new cycle
+                        origin when sync returns is a jump (re-check, code 11 if the lead is lost)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
 done                    TRANSITION over and ``settle_busy`` low (buffer, below): the retired bank
                         (now the shadow) unlocks; DONE and COMMIT_DONE
@@ -162,8 +163,9 @@ cycle and across its end); late arming; a COMMIT_CYCLE write while armed, both f
 moving the target; a cycle jump past the target; host counter reads during the walk; locked
 writes refused; direct BANK writes. The point of no return was run in tb_commit_move_lead,
 tb_commit_recheck_lead and tb_commit_cc_len (writes 1 µs before the target answer ERR, the swap
-lands on the target, no assertion fires); those tests still expect the rule before it. Not run: lost sync (cc_valid low) while armed, table-bus
-timeouts during the walk, count words above the table size.
+lands on the target, no assertion fires); those tests still expect the rule before it. A loss
+of sync while armed is run in tb_commit_sync_lost, _return, _frozen and _frozen_mid. Not run:
+table-bus timeouts during the walk, count words above the table size.
 
 Assertions
 ----------

@@ -202,7 +202,8 @@ pulse and the end of the partly seen cycle integrated into are not judged):
 * sync count = bits set (MEMB_IGNORE masked off) in the OR of the memberships of the cycle's in-schedule INs; async count
   = the same over INs released out of schedule (wrong cycle number or outside the window).
 * ``async_threshold != 0`` and async count ≥ ``async_threshold``: restart (SM: LISTEN, SC:
-  INTEGRATE), ``origin_clear``. 0 switches the test off.
+  INTEGRATE), ``origin_clear`` (the time base's cycles coast on local time until the next
+  origin, ``units/time.rst``). 0 switches the test off.
 * sync count < ``sync_threshold``: from SYNC restart as above; from STABLE back to SYNC (one
   cycle below threshold is ridden over).
 * SYNC → STABLE after 4 judged cycles in a row with neither clique.

@@ -33,13 +33,23 @@ start is ``ic_start + ic_dur`` in two cycles (split 64-bit add), so ``ic_dur`` m
 ns. At each start ``ic_num`` counts up; where its low ``cc_log2`` bits are zero, ``cc_start`` and
 ``cc_num = ic_num >> cc_log2`` follow and ``cc_valid`` rises [S7]. An origin on a communication
 cycle boundary sets the communication cycle at once; another origin clears ``cc_valid`` unless
-it repeats the current one. ``origin_clear`` clears both valids.
+it repeats the current one.
+
+Loss of sync (SM, SC). ``origin_clear`` does not stop the cycles: they keep counting on local
+time from the last origin (coasting), with ``sync_ok`` low. So a FROZEN commit swaps at its
+target's start, acceptance windows and the RC and BE traffic keep running, and only TT staging
+stops (``units/sched.rst``). The first origin after that drops ``ic_valid`` and ``cc_valid``
+for one core cycle and is taken in the next, with its pulses: every unit restarts on the new
+timeline as it does after a clear. ``en`` low clears the cycles in every role.
 
 Roles. KM_ROLE_FREE: with ``en`` the first integration cycle starts now (ic 0, so
 ``cc_valid`` at once), ``sync_ok`` = 1, origin commands are ignored, and ``en`` low clears the
-cycles. SM, SC: origin, clear and ``sync_ok`` come from the sync engine.
+cycles. SM, SC: origin, clear (coasting, above) and ``sync_ok`` come from the sync engine.
 
 Checks: time strictly increasing and stepping at most 4 ns, cc implies ic, cc pulses on ic
 pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes
 at least two cycles apart. A private smoke bench ran the free role, host and sync corrections,
 an SC origin off a cc boundary, origin clear and a rate trim (before the exact host add).
+Coasting is run at the top level only: tb_commit_sync_frozen_mid (sync lost mid-cycle after a
+commit's point of no return, INs back off a cycle boundary) and the sync-loss tests listed in
+``verification.rst``.

@@ -212,10 +212,19 @@ module km_time_base
   logic                   origin_set;
   logic       [CYC_W-1:0] origin_ic;
   km_ns_t                 origin_start;
+  logic                   origin_apply;  // an origin is taken into the counters this cycle
+  logic       [CYC_W-1:0] apply_ic;
+  km_ns_t                 apply_start;
   logic                   origin_same;
   logic                   origin_cc_aligned;
   logic                   cycles_clear;
+  logic                   coast_start;
+  logic                   coast_restart;
   logic                   ic_hit;
+  logic                   coast_q;  // sync lost: cycles run on local time until the next origin
+  logic                   org_pend_q;  // origin held one cycle behind a coasting restart
+  logic       [CYC_W-1:0] org_pend_ic_q;
+  km_ns_t                 org_pend_start_q;
 
   logic                   ic_valid_q;
   logic       [CYC_W-1:0] ic_num_q;
@@ -231,22 +240,50 @@ module km_time_base
   logic       [CYC_W-1:0] cc_num_next_q;
 
   // Free role: the first integration cycle starts now, once enabled; else the sync engine [S6].
+  // SM, SC: a loss of sync keeps the cycles counting on local time (coasting), so a frozen
+  // commit still meets its target and the ports keep their cycle; disable clears them.
   always_comb begin
     if (role_free) begin
       origin_set   = host_all_regs_i.en && !ic_valid_q;
       origin_ic    = '0;
       origin_start = ns_now;
       cycles_clear = !host_all_regs_i.en;
+      coast_start  = 1'b0;
     end else begin
       origin_set   = ctl.origin_vld;
       origin_ic    = ctl.origin_ic;
       origin_start = ctl.origin_start;
-      cycles_clear = ctl.origin_clear;
+      cycles_clear = !host_all_regs_i.en;
+      coast_start  = ctl.origin_clear && ic_valid_q;
     end
   end
 
-  assign origin_same = ic_valid_q && (origin_ic == ic_num_q) && (origin_start == ic_start_q);
-  assign origin_cc_aligned = (origin_ic & cc_mask) == '0;
+  // The first origin after coasting drops both valids for one cycle and is taken in the next,
+  // so every unit restarts on the new timeline as it did after a clear.
+  assign coast_restart = coast_q && origin_set && !org_pend_q;
+  assign origin_apply = org_pend_q || (origin_set && !coast_q);
+  assign apply_ic = org_pend_q ? org_pend_ic_q : origin_ic;
+  assign apply_start = org_pend_q ? org_pend_start_q : origin_start;
+
+  assign origin_same = ic_valid_q && (apply_ic == ic_num_q) && (apply_start == ic_start_q);
+  assign origin_cc_aligned = (apply_ic & cc_mask) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      coast_q          <= 1'b0;
+      org_pend_q       <= 1'b0;
+      org_pend_ic_q    <= '0;
+      org_pend_start_q <= '0;
+    end else begin
+      if (cycles_clear || origin_apply || coast_restart) coast_q <= 1'b0;
+      else if (coast_start) coast_q <= 1'b1;
+      org_pend_q <= coast_restart && !cycles_clear;
+      if (coast_restart) begin
+        org_pend_ic_q    <= origin_ic;
+        org_pend_start_q <= origin_start;
+      end
+    end
+  end
   assign ic_hit = ic_valid_q && (nxt_state_q == NXT_RDY) && km_time_ge(ns_now, ic_next_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -257,21 +294,21 @@ module km_time_base
       cc_valid_q <= 1'b0;
       cc_num_q   <= '0;
       cc_start_q <= '0;
-    end else if (origin_set) begin
+    end else if (cycles_clear || coast_restart) begin
+      ic_valid_q <= 1'b0;
+      cc_valid_q <= 1'b0;
+    end else if (origin_apply) begin
       ic_valid_q <= 1'b1;
-      ic_num_q   <= origin_ic;
-      ic_start_q <= origin_start;
+      ic_num_q   <= apply_ic;
+      ic_start_q <= apply_start;
       // cc_start is known only on a boundary; elsewhere wait for the next one [S7]
       if (origin_cc_aligned) begin
         cc_valid_q <= 1'b1;
-        cc_num_q   <= origin_ic >> cc_log2;
-        cc_start_q <= origin_start;
+        cc_num_q   <= apply_ic >> cc_log2;
+        cc_start_q <= apply_start;
       end else if (!origin_same) begin
         cc_valid_q <= 1'b0;
       end
-    end else if (cycles_clear) begin
-      ic_valid_q <= 1'b0;
-      cc_valid_q <= 1'b0;
     end else if (ic_hit) begin
       ic_num_q   <= ic_num_inc_q;
       ic_start_q <= ic_next_q;
@@ -292,7 +329,7 @@ module km_time_base
       ic_next_q     <= '0;
       next_is_cc_q  <= 1'b0;
       cc_num_next_q <= '0;
-    end else if (origin_set || ic_hit) begin
+    end else if (origin_apply || ic_hit) begin
       nxt_state_q <= NXT_LO;
     end else begin
       case (nxt_state_q)
@@ -323,9 +360,9 @@ module km_time_base
     end else begin
       time_q.ns <= ns_now;
       time_q.frac <= lo_dly2_q[FRAC_W-1:FRAC_W-16];
-      time_q.ic_pulse <= origin_set || (!cycles_clear && ic_hit);
-      time_q.cc_pulse <= (origin_set && origin_cc_aligned) ||
-          (!cycles_clear && ic_hit && next_is_cc_q);
+      time_q.ic_pulse <= !cycles_clear && !coast_restart && (origin_apply || ic_hit);
+      time_q.cc_pulse <= !cycles_clear && !coast_restart &&
+          ((origin_apply && origin_cc_aligned) || (ic_hit && next_is_cc_q));
       time_q.sync_ok <= role_free || ctl.sync_ok;
     end
   end

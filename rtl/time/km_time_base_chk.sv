@@ -7,7 +7,7 @@ module km_time_base_chk
     input logic     rst_n,
     /* verilator lint_on SYNCASYNCNET */
     input km_time_t time_all_time_o,
-    input logic     origin_set,
+    input logic     origin_apply,     // an origin taken into the counters
     input logic     sync_busy,
     input logic     host_busy,
     input logic     host_amt_vld,
@@ -59,7 +59,7 @@ module km_time_base_chk
   // Away from an origin load, the cycle start never runs ahead of time.
   a_ic_start_past :
   assert property (@(posedge clk) disable iff (!rst_n) past_vld_q && t.ic_pulse && !$past(
-      origin_set
+      origin_apply
   ) |-> km_time_ge(
       t.ns, t.ic_start
   ))
@@ -67,7 +67,7 @@ module km_time_base_chk
 
   a_ic_count :
   assert property (@(posedge clk) disable iff (!rst_n) past_vld_q && t.ic_pulse && !$past(
-      origin_set
+      origin_apply
   ) |-> t.ic_num == $past(
       t.ic_num
   ) + 32'd1)
@@ -92,7 +92,7 @@ bind km_time_base km_time_base_chk u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .time_all_time_o(time_all_time_o),
-    .origin_set     (origin_set),
+    .origin_apply   (origin_apply),
     .sync_busy      (sync_busy),
     .host_busy      (host_busy),
     .host_amt_vld   (host_amt_vld),
