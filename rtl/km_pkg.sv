@@ -241,20 +241,26 @@ package km_pkg;
     KM_TBL_SYNC = 3'd4                              // permanence log, owner km_sync_engine (not banked)
   } km_tbl_e;
 
-  // vld is a one-cycle pulse; one request outstanding; the owner answers with exactly one ack
-  // within TBUS_TIMEOUT cycles; rdata is zero when ack is low so responses are OR-ed.
+  // Request tag, one-hot: vld carries it and the owner's ack echoes it. The master moves to the
+  // next tag after each timeout, so a late answer is told from the current request's.
+  localparam int TBUS_TAG_W = 4;
+  typedef logic [TBUS_TAG_W-1:0] km_tbus_tag_t;
+
+  // vld is a one-cycle pulse whose one set bit is the request's tag; one request outstanding;
+  // the owner answers exactly once within TBUS_TIMEOUT cycles with ack equal to that tag (one
+  // cycle); rdata is zero while ack is zero so responses are OR-ed.
   typedef struct packed {
-    logic        vld;
-    logic        we;
-    km_tbl_e     tbl;
-    km_ch_t      ch;
-    logic [15:0] addr;                              // 32-bit word address within the table
-    logic [31:0] wdata;
+    km_tbus_tag_t vld;
+    logic         we;
+    km_tbl_e      tbl;
+    km_ch_t       ch;
+    logic [15:0]  addr;                             // 32-bit word address within the table
+    logic [31:0]  wdata;
   } km_tbus_req_t;
 
   typedef struct packed {
-    logic        ack;
-    logic [31:0] rdata;
+    km_tbus_tag_t ack;
+    logic [31:0]  rdata;
   } km_tbus_rsp_t;
 
   localparam int TBUS_TIMEOUT = 16;
