@@ -86,8 +86,12 @@ sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispat
 all_sta_evt[c], all_sta_vlevt       km_port/vl_evt_t     counter events
 ==================================  ===================  ===================================================
 
-Table bus: ``req.vld`` is a one-cycle pulse, one request outstanding, the owner acks exactly once
-within ``TBUS_TIMEOUT`` (16) cycles with ``rdata`` (zero otherwise). Host accesses always address
+Table bus: ``req.vld`` is a one-cycle pulse of the request's tag (one-hot, ``TBUS_TAG_W`` = 4
+bits), one request outstanding; the owner answers exactly once within ``TBUS_TIMEOUT`` (16)
+cycles with ``ack`` equal to that tag and ``rdata`` (both zero otherwise). The master moves to
+the next tag after each timeout and takes only an ack equal to the current one, so a late
+answer never ends another request unless four timeouts came between; two answers OR-ed on the
+bus match no tag. Host accesses always address
 the shadow bank (``~active``). VL words have one owner each (acks and answers reads); other units
 snoop writes.
 

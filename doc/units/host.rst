@@ -26,7 +26,9 @@ km_host_ctl     request stage: window decode and range checks, one table-bus req
                 late into a later request), response register; ERR without a bus cycle for
                 anything refused locally
 km_host_regs    every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
-km_host_tbus    table-bus master: ``vld`` pulse, ack or timeout after TBUS_TIMEOUT (16) cycles
+km_host_tbus    table-bus master: ``vld`` pulse of the one-hot tag, ack equal to that tag or
+                timeout after TBUS_TIMEOUT (16) cycles; the tag rotates after each timeout, so
+                a late answer (the old tag) is ignored
 km_host_irq     status set on source rising edges, W1C, enable, registered level
 km_host_skid    registered two-entry skid stage, full throughput, readyLatency 0
 km_host_commit  bank commit: lock, image walk and CRC, arming, swap, TRANSITION, active bank
@@ -172,7 +174,8 @@ Assertions
 
 Bound checkers ``km_host_*_chk``: one WB answer per accepted request and never ACK with ERR; FIFO
 outputs stable while not taken; one table-bus request outstanding, exactly one answer per request
-within TBUS_TIMEOUT + 1, no ack outside a request, rdata zero without ack; skid stability on both
+within TBUS_TIMEOUT + 1, no ack outside a request, an ack equal to the request's tag, rdata
+zero without ack, ``vld`` one-hot or zero; skid stability on both
 sides and depth ≤ 2; STALL high in the Wishbone reset; no table-bus request before the clear
 is done; on the BANK register view, swap exactly on a change and only while
 disabled; irq level equal to OR(status & enable). ``km_host_commit_chk``: a commit swap only in the cycle after

@@ -103,7 +103,8 @@ Assertions
 in one cycle; every RAM write belongs to an op or the zeroing sweep; host answered within 6
 cycles. ``km_stats_evq_chk``: no pop from empty, head stable, overflow exactly on push into full.
 ``km_stats_port_chk``: no delta full when an event arrives, octet deltas below 3/4 of their
-range, every host request answered exactly 3 cycles later. ``km_stats_chk``: one ack per statistics request within TBUS_TIMEOUT, rdata zero without ack,
+range, every host request answered exactly 3 cycles later. ``km_stats_chk``: one ack per statistics request within TBUS_TIMEOUT, equal to the request's
+tag, rdata zero without ack,
 diagnostic stream stable while stalled, sop on the first beat, the sent pulse after eop.
 
 Known limits: the diagnostic VL ID is snooped only while DIAG_CTRL names that VL, so program

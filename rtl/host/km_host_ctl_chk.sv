@@ -22,20 +22,22 @@ module km_host_ctl_chk
   // the window decode samples the lock in the cycle before the request leaves
   a_no_shadow_write_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_all_tbus_o.vld && host_all_tbus_o.we &&
+    (host_all_tbus_o.vld != '0) && host_all_tbus_o.we &&
     host_all_tbus_o.tbl inside {KM_TBL_VL, KM_TBL_DISP, KM_TBL_ACC} |-> !$past(
       shadow_locked_i
   ));
 
   a_commit_reads_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_all_tbus_o.vld && owner_cmt_q |-> !host_all_tbus_o.we);
+    (host_all_tbus_o.vld != '0) && owner_cmt_q |-> !host_all_tbus_o.we);
 
   a_cmt_rdy_only_when_asked :
   assert property (@(posedge clk) disable iff (!rst_n) cmt_tb_rdy_o |-> cmt_tb_vld_i);
 
   a_no_request_before_open :
-  assert property (@(posedge clk) disable iff (!rst_n) host_all_tbus_o.vld |-> $past(tbus_open_i));
+  assert property (@(posedge clk) disable iff (!rst_n) (host_all_tbus_o.vld != '0) |-> $past(
+      tbus_open_i
+  ));
 
   a_one_answer_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmt_tb_done_o && host_tb_done));

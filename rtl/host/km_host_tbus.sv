@@ -1,5 +1,5 @@
 // Table-bus master: one request outstanding, ack or timeout after TBUS_TIMEOUT cycles; the result
-// is held until the requester takes it.
+// is held until the requester takes it. Only an ack with the request's tag answers it.
 module km_host_tbus
   import km_pkg::*;
 (
@@ -33,6 +33,8 @@ module km_host_tbus
   logic                     state_en;
   logic         [CNT_W-1:0] wait_cnt_q;
   logic                     expired;
+  logic                     own_ack;  // the answer to this request, not a late one to an earlier
+  km_tbus_tag_t             tag_q;  // the tag of the request in flight, and of the next one
   km_tbus_req_t             req_q;
   logic                     req_en;
   logic                     timeout_q;
@@ -41,6 +43,9 @@ module km_host_tbus
 
   // the request cycle counts as wait cycle 0, so an ack is taken up to TBUS_TIMEOUT cycles later
   assign expired = wait_cnt_q == CNT_W'(TBUS_TIMEOUT);
+  // A late answer carries its timed-out request's tag; one-hot tags also keep a late answer
+  // OR-ed with the own one from matching either.
+  assign own_ack = all_host_tbus_i.ack == tag_q;
 
   always_comb begin
     state_nxt = state_q;
@@ -48,7 +53,7 @@ module km_host_tbus
     unique case (state_q)
       TB_IDLE: if (start_i) state_nxt = TB_WAIT;
       TB_WAIT: begin
-        if (all_host_tbus_i.ack || expired) begin
+        if (own_ack || expired) begin
           state_nxt = TB_DONE;
           result_en = 1'b1;
         end
@@ -59,7 +64,7 @@ module km_host_tbus
   end
 
   assign state_en = state_nxt != state_q;
-  assign req_en   = (state_q == TB_IDLE && start_i) || req_q.vld;
+  assign req_en   = (state_q == TB_IDLE && start_i) || (req_q.vld != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) state_q <= TB_IDLE;
@@ -72,12 +77,21 @@ module km_host_tbus
     else if (wait_cnt_q != '0) wait_cnt_q <= '0;
   end
 
-  // vld is a one-cycle pulse; the other fields hold until the next request
+  // Next tag after each timeout: a late answer then matches no later request while fewer than
+  // TBUS_TAG_W timeouts lie between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_q <= km_tbus_tag_t'(1);
+    else if (state_q == TB_WAIT && expired && !own_ack) begin
+      tag_q <= {tag_q[TBUS_TAG_W-2:0], tag_q[TBUS_TAG_W-1]};
+    end
+  end
+
+  // vld is a one-cycle pulse of the tag; the other fields hold until the next request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q <= '0;
     end else if (req_en) begin
-      req_q.vld <= state_q == TB_IDLE && start_i;
+      req_q.vld <= (state_q == TB_IDLE && start_i) ? tag_q : '0;
       if (state_q == TB_IDLE && start_i) begin
         req_q.we    <= we_i;
         req_q.tbl   <= tbl_i;
@@ -93,8 +107,8 @@ module km_host_tbus
       timeout_q <= 1'b0;
       rdata_q   <= '0;
     end else if (result_en) begin
-      timeout_q <= !all_host_tbus_i.ack;
-      rdata_q   <= all_host_tbus_i.ack ? all_host_tbus_i.rdata : '0;
+      timeout_q <= !own_ack;
+      rdata_q   <= own_ack ? all_host_tbus_i.rdata : '0;
     end
   end
 

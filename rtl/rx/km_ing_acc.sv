@@ -37,7 +37,7 @@ module km_ing_acc
   logic [ADDR_W-1:0] shadow_addr;
   logic [ CNT_W-1:0] count_q     [2];
 
-  assign acc_hit = tbus_req_i.vld && (tbus_req_i.tbl == KM_TBL_ACC)
+  assign acc_hit = (tbus_req_i.vld != '0) && (tbus_req_i.tbl == KM_TBL_ACC)
       && (tbus_req_i.ch == km_ch_t'(CH));
   assign count_hit = acc_hit && (tbus_req_i.addr == TBL_COUNT_ADDR);
   assign entry_hit = acc_hit && (tbus_req_i.addr < 16'(WORDS_PER_ENTRY * NUM_ACC));
@@ -62,18 +62,19 @@ module km_ing_acc
   end
 
   // Reads: a table word waits for the RAM port (host first), answered two cycles later.
-  logic                    rd_pend_q;
-  logic       [ADDR_W-1:0] rd_addr_q;
-  logic       [       1:0] rd_word_q;
-  logic                    rd_issue;
-  logic                    rd_data_q;
-  logic       [       1:0] rd_data_word_q;
-  logic                    rsp_ack_q;
-  logic       [      31:0] rsp_rdata_q;
-  logic       [      31:0] open_rdata;
-  logic       [      31:0] close_rdata;
-  km_vl_idx_t              vl_rdata;
-  logic       [      31:0] table_word;
+  logic                      rd_pend_q;
+  logic         [ADDR_W-1:0] rd_addr_q;
+  logic         [       1:0] rd_word_q;
+  logic                      rd_issue;
+  logic                      rd_data_q;
+  logic         [       1:0] rd_data_word_q;
+  km_tbus_tag_t              rd_tag_q;  // held with the address, as the read is
+  km_tbus_tag_t              rsp_ack_q;  // the answered request's tag
+  logic         [      31:0] rsp_rdata_q;
+  logic         [      31:0] open_rdata;
+  logic         [      31:0] close_rdata;
+  km_vl_idx_t                vl_rdata;
+  logic         [      31:0] table_word;
 
   assign rd_issue = rd_pend_q;
 
@@ -93,17 +94,21 @@ module km_ing_acc
       rd_word_q      <= '0;
       rd_data_q      <= 1'b0;
       rd_data_word_q <= '0;
-      rsp_ack_q      <= 1'b0;
+      rd_tag_q       <= '0;
+      rsp_ack_q      <= '0;
       rsp_rdata_q    <= '0;
     end else begin
       rd_pend_q <= entry_hit && !tbus_req_i.we;
       if (entry_hit) begin
         rd_addr_q <= shadow_addr;
         rd_word_q <= acc_word;
+        rd_tag_q  <= tbus_req_i.vld;
       end
       rd_data_q      <= rd_issue;
       rd_data_word_q <= rd_word_q;
-      rsp_ack_q      <= rd_data_q || (acc_hit && (tbus_req_i.we || !entry_hit));
+      if (rd_data_q) rsp_ack_q <= rd_tag_q;
+      else if (acc_hit && (tbus_req_i.we || !entry_hit)) rsp_ack_q <= tbus_req_i.vld;
+      else rsp_ack_q <= '0;
       if (rd_data_q) rsp_rdata_q <= table_word;
       else if (count_hit && !tbus_req_i.we) rsp_rdata_q <= 32'(count_q[~bank_active_i]);
       else rsp_rdata_q <= '0;

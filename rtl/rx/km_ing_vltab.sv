@@ -55,7 +55,7 @@ module km_ing_vltab
   assign unused_ch = tbus_req_i.ch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vl_hit = tbus_req_i.vld && (tbus_req_i.tbl == KM_TBL_VL)
+  assign vl_hit = (tbus_req_i.vld != '0) && (tbus_req_i.tbl == KM_TBL_VL)
       && ((tbus_req_i.addr >> 3) < 16'(NUM_VL));
   assign vl_word = tbus_req_i.addr[2:0];
   assign vl_entry = tbus_req_i.addr[3+:VL_W];
@@ -84,33 +84,41 @@ module km_ing_vltab
   end
 
   // ---------------------------------------------------------------- JIT read-back (channel 0)
-  logic              jit_rd_pend_q;
-  logic [ADDR_W-1:0] jit_rd_addr_q;
-  logic              jit_rd_issue;
-  logic              jit_rd_data_q;  // rdata of the read-back is on the RAM output
-  logic              rsp_ack_q;
-  logic [      31:0] rsp_rdata_q;
-  logic [      31:0] jit_rdata;
+  logic                      jit_rd_pend_q;
+  logic         [ADDR_W-1:0] jit_rd_addr_q;
+  logic                      jit_rd_issue;
+  logic                      jit_rd_data_q;  // rdata of the read-back is on the RAM output
+  km_tbus_tag_t              jit_rd_tag_q;  // the pending read's tag, echoed with its answer
+  km_tbus_tag_t              jit_data_tag_q;
+  km_tbus_tag_t              rsp_ack_q;
+  logic         [      31:0] rsp_rdata_q;
+  logic         [      31:0] jit_rdata;
 
   assign jit_rd_issue = OWN_JIT && jit_rd_pend_q && !lookup_vld_i;  // lookups never wait
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jit_rd_pend_q <= 1'b0;
-      jit_rd_addr_q <= '0;
-      jit_rd_data_q <= 1'b0;
-      rsp_ack_q     <= 1'b0;
-      rsp_rdata_q   <= '0;
+      jit_rd_pend_q  <= 1'b0;
+      jit_rd_addr_q  <= '0;
+      jit_rd_data_q  <= 1'b0;
+      jit_rd_tag_q   <= '0;
+      jit_data_tag_q <= '0;
+      rsp_ack_q      <= '0;
+      rsp_rdata_q    <= '0;
     end else begin
       if (OWN_JIT && vl_hit && !tbus_req_i.we && (vl_word == 3'(KM_VLW_JIT))) begin
         jit_rd_pend_q <= 1'b1;
         jit_rd_addr_q <= shadow_addr;
+        jit_rd_tag_q  <= tbus_req_i.vld;
       end else if (jit_rd_issue) begin
         jit_rd_pend_q <= 1'b0;
       end
       jit_rd_data_q <= jit_rd_issue;
-      rsp_ack_q     <= jit_rd_data_q || (OWN_JIT && wr_jit);
-      rsp_rdata_q   <= jit_rd_data_q ? jit_rdata : '0;
+      if (jit_rd_issue) jit_data_tag_q <= jit_rd_tag_q;
+      if (jit_rd_data_q) rsp_ack_q <= jit_data_tag_q;
+      else if (OWN_JIT && wr_jit) rsp_ack_q <= tbus_req_i.vld;
+      else rsp_ack_q <= '0;
+      rsp_rdata_q <= jit_rd_data_q ? jit_rdata : '0;
     end
   end
 

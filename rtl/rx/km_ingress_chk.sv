@@ -90,7 +90,7 @@ module km_ingress_chk
       red_desc
   ));
   a_tbus_zero :
-  assert property (@(posedge clk) disable iff (chk_rst) !tbus_rsp.ack |-> tbus_rsp.rdata == '0);
+  assert property (@(posedge clk) disable iff (chk_rst) (tbus_rsp.ack == '0) |-> tbus_rsp.rdata == '0);
 
   a_beat_fifo :
   assert property (@(posedge clk) disable iff (chk_rst) !(beat_push && beat_full));

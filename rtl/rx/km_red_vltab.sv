@@ -36,7 +36,7 @@ module km_red_vltab
   assign unused_ch = tbus_req_i.ch;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign vl_hit = tbus_req_i.vld && (tbus_req_i.tbl == KM_TBL_VL)
+  assign vl_hit = (tbus_req_i.vld != '0) && (tbus_req_i.tbl == KM_TBL_VL)
       && ((tbus_req_i.addr >> 3) < 16'(NUM_VL));
   assign vl_word = tbus_req_i.addr[2:0];
   assign shadow_addr = {~bank_active_i, tbus_req_i.addr[3+:VL_W]};
@@ -51,13 +51,14 @@ module km_red_vltab
     else if (wr_flags) deliver_all_q[shadow_addr] <= tbus_req_i.wdata[VLF_DELIVER_ALL];
   end
 
-  logic              rd_pend_q;
-  logic              rd_go_q;  // the host read has the port
-  logic [ADDR_W-1:0] rd_addr_q;
-  logic              rd_data_q;
-  logic              rsp_ack_q;
-  logic [      31:0] rsp_rdata_q;
-  logic [      31:0] skew_rdata;
+  logic                      rd_pend_q;
+  logic                      rd_go_q;  // the host read has the port
+  logic         [ADDR_W-1:0] rd_addr_q;
+  logic                      rd_data_q;
+  km_tbus_tag_t              rd_tag_q;  // held with the address, as the read is
+  km_tbus_tag_t              rsp_ack_q;  // the answered request's tag
+  logic         [      31:0] rsp_rdata_q;
+  logic         [      31:0] skew_rdata;
 
   // the host read takes the port two cycles after its request; the merge, whose lookup is a
   // cycle after its grant, holds off the cycle before
@@ -69,14 +70,20 @@ module km_red_vltab
       rd_go_q     <= 1'b0;
       rd_addr_q   <= '0;
       rd_data_q   <= 1'b0;
-      rsp_ack_q   <= 1'b0;
+      rd_tag_q    <= '0;
+      rsp_ack_q   <= '0;
       rsp_rdata_q <= '0;
     end else begin
       rd_pend_q <= rd_skew;
       rd_go_q   <= rd_pend_q;
-      if (rd_skew) rd_addr_q <= shadow_addr;
-      rd_data_q   <= rd_go_q;
-      rsp_ack_q   <= rd_data_q || wr_skew;
+      if (rd_skew) begin
+        rd_addr_q <= shadow_addr;
+        rd_tag_q  <= tbus_req_i.vld;
+      end
+      rd_data_q <= rd_go_q;
+      if (rd_data_q) rsp_ack_q <= rd_tag_q;
+      else if (wr_skew) rsp_ack_q <= tbus_req_i.vld;
+      else rsp_ack_q <= '0;
       rsp_rdata_q <= rd_data_q ? skew_rdata : '0;
     end
   end

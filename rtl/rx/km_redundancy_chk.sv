@@ -57,7 +57,7 @@ module km_redundancy_chk
   assert property (@(posedge clk) disable iff (chk_rst)
       state_ren |-> !(state_wen && (state_waddr == state_raddr)));
   a_tbus_zero :
-  assert property (@(posedge clk) disable iff (chk_rst) !tbus_rsp.ack |-> tbus_rsp.rdata == '0);
+  assert property (@(posedge clk) disable iff (chk_rst) (tbus_rsp.ack == '0) |-> tbus_rsp.rdata == '0);
 
   // inputs from the ingress channels follow valid/ready
   for (genvar c = 0; c < NUM_CH; c++) begin : g_in

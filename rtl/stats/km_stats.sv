@@ -27,6 +27,7 @@ module km_stats
   logic                                               req_we_s1;
   logic         [      15:0]                          req_addr_s1;
   logic         [      31:0]                          host_all_tbus_wdata_s1;
+  km_tbus_tag_t                                       req_tag_s1;
   logic                                               port_side_s1;
   logic                                               status_s1;
   logic                                               port_vld;
@@ -49,8 +50,8 @@ module km_stats
   // KM_TBL_STAT word address: bit 15 clear = VL counter 16 * vl + ctr, set = port side
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) req_vld_s1 <= 1'b0;
-    else if (req_vld_s1 || host_all_tbus_i.vld) begin
-      req_vld_s1 <= host_all_tbus_i.vld && host_all_tbus_i.tbl == KM_TBL_STAT;
+    else if (req_vld_s1 || (host_all_tbus_i.vld != '0)) begin
+      req_vld_s1 <= (host_all_tbus_i.vld != '0) && host_all_tbus_i.tbl == KM_TBL_STAT;
     end
   end
 
@@ -59,10 +60,12 @@ module km_stats
       req_we_s1 <= 1'b0;
       req_addr_s1 <= '0;
       host_all_tbus_wdata_s1 <= '0;
-    end else if (host_all_tbus_i.vld && host_all_tbus_i.tbl == KM_TBL_STAT) begin
+      req_tag_s1 <= '0;
+    end else if ((host_all_tbus_i.vld != '0) && host_all_tbus_i.tbl == KM_TBL_STAT) begin
       req_we_s1 <= host_all_tbus_i.we;
       req_addr_s1 <= host_all_tbus_i.addr;
       host_all_tbus_wdata_s1 <= host_all_tbus_i.wdata;
+      req_tag_s1 <= host_all_tbus_i.vld;
     end
   end
 
@@ -124,13 +127,14 @@ module km_stats
     end
   end
 
-  // only one request is outstanding, so at most one of the three answers in a cycle
-  assign rsp_nxt.ack   = port_ack || vl_ack || status_ack_q;
+  // only one request is outstanding, so at most one of the three answers in a cycle; each
+  // answers in a fixed few cycles, below TBUS_TIMEOUT, so the request's tag is still held
+  assign rsp_nxt.ack   = (port_ack || vl_ack || status_ack_q) ? req_tag_s1 : '0;
   assign rsp_nxt.rdata = port_rdata | vl_rdata | status_rdata_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rsp_q <= '0;
-    else if (rsp_q.ack || rsp_nxt.ack) rsp_q <= rsp_nxt;
+    else if ((rsp_q.ack != '0) || (rsp_nxt.ack != '0)) rsp_q <= rsp_nxt;
   end
 
   assign sta_host_tbus_o = rsp_q;

@@ -1,5 +1,5 @@
-// Assertions for km_stats: exactly one table-bus ack per statistics request, rdata zero without
-// ack; the diagnostic stream holds valid and data until accepted.
+// Assertions for km_stats: exactly one table-bus ack per statistics request, with its tag, rdata
+// zero without ack; the diagnostic stream holds valid and data until accepted.
 module km_stats_chk
   import km_pkg::*;
 (
@@ -18,16 +18,24 @@ module km_stats_chk
     input logic         diag_pend
 );
 
-  logic stat_req;
-  logic open_q;
-  logic in_frame_q;
+  logic         stat_req;
+  logic         ack;
+  logic         open_q;
+  km_tbus_tag_t tag_q;
+  logic         in_frame_q;
 
-  assign stat_req = host_all_tbus_i.vld && host_all_tbus_i.tbl == KM_TBL_STAT;
+  assign stat_req = (host_all_tbus_i.vld != '0) && host_all_tbus_i.tbl == KM_TBL_STAT;
+  assign ack      = sta_host_tbus_o.ack != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) open_q <= 1'b0;
     else if (stat_req) open_q <= 1'b1;
-    else if (sta_host_tbus_o.ack) open_q <= 1'b0;
+    else if (ack) open_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_q <= '0;
+    else if (stat_req) tag_q <= host_all_tbus_i.vld;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -36,15 +44,16 @@ module km_stats_chk
   end
 
   a_ack_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) sta_host_tbus_o.ack |-> open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> open_q);
+
+  a_ack_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) ack |-> sta_host_tbus_o.ack == tag_q);
 
   a_ack_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    stat_req |-> ##[1:TBUS_TIMEOUT] sta_host_tbus_o.ack);
+  assert property (@(posedge clk) disable iff (!rst_n) stat_req |-> ##[1:TBUS_TIMEOUT] ack);
 
   a_rdata_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !sta_host_tbus_o.ack |-> sta_host_tbus_o.rdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !ack |-> sta_host_tbus_o.rdata == '0);
 
   a_diag_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -72,7 +72,7 @@ module km_stats_diag
   // ---------------------------------------------------------------- VL ID of diag_vl, banked
   // the host loads the shadow bank; units read the active one
   assign shadow = !regs_i.bank_sel;
-  assign snoop = tbus_i.vld && tbus_i.we && tbus_i.tbl == KM_TBL_VL &&
+  assign snoop = (tbus_i.vld != '0) && tbus_i.we && tbus_i.tbl == KM_TBL_VL &&
       tbus_i.addr[VLW_ADDR_LOG2-1:0] == VLW_ADDR_LOG2'(KM_VLW_FLAGS) &&
       tbus_i.addr[15:VLW_ADDR_LOG2] == (16 - VLW_ADDR_LOG2)'(regs_i.diag_vl);
 

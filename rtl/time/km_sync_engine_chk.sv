@@ -55,7 +55,7 @@ module km_sync_engine_chk
   a_q_room :
   assert property (@(posedge clk) disable iff (chk_rst) q_insert |-> !q_vld[DEPTH-1]);
   a_tbus_zero :
-  assert property (@(posedge clk) disable iff (chk_rst) !tbus_rsp.ack |-> tbus_rsp.rdata == '0);
+  assert property (@(posedge clk) disable iff (chk_rst) (tbus_rsp.ack == '0) |-> tbus_rsp.rdata == '0);
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_ch
     // an accepted PCF waits at most until the queue takes it, never overwritten

@@ -35,28 +35,35 @@ module km_sync_log
   end
 
   // ---------------------------------------------------------------- table bus (read only)
-  logic               hit;
-  logic               entry_hit;
-  logic               rd_data_q;
-  logic [        1:0] rd_word_q;
-  logic               rsp_ack_q;
-  logic [       31:0] rsp_rdata_q;
-  logic [ENTRY_W-1:0] entry_rdata;
+  logic                       hit;
+  logic                       entry_hit;
+  logic                       rd_data_q;
+  logic         [        1:0] rd_word_q;
+  km_tbus_tag_t               rd_tag_q;
+  km_tbus_tag_t               rsp_ack_q;  // the answered request's tag
+  logic         [       31:0] rsp_rdata_q;
+  logic         [ENTRY_W-1:0] entry_rdata;
 
-  assign hit = tbus_req_i.vld && (tbus_req_i.tbl == KM_TBL_SYNC);
+  assign hit = (tbus_req_i.vld != '0) && (tbus_req_i.tbl == KM_TBL_SYNC);
   assign entry_hit = hit && !tbus_req_i.we && (tbus_req_i.addr < INDEX_ADDR);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_data_q   <= 1'b0;
       rd_word_q   <= '0;
-      rsp_ack_q   <= 1'b0;
+      rd_tag_q    <= '0;
+      rsp_ack_q   <= '0;
       rsp_rdata_q <= '0;
     end else begin
       rd_data_q <= entry_hit;
-      if (entry_hit) rd_word_q <= tbus_req_i.addr[1:0];
+      if (entry_hit) begin
+        rd_word_q <= tbus_req_i.addr[1:0];
+        rd_tag_q  <= tbus_req_i.vld;
+      end
       // writes are ignored but answered
-      rsp_ack_q <= rd_data_q || (hit && !entry_hit);
+      if (rd_data_q) rsp_ack_q <= rd_tag_q;
+      else if (hit && !entry_hit) rsp_ack_q <= tbus_req_i.vld;
+      else rsp_ack_q <= '0;
       if (rd_data_q) rsp_rdata_q <= entry_rdata[32*rd_word_q+:32];
       else if (hit && !tbus_req_i.we && (tbus_req_i.addr == INDEX_ADDR)) rsp_rdata_q <= wr_count_q;
       else rsp_rdata_q <= '0;
