@@ -62,7 +62,7 @@ module km_buf_mgr_chk
   // the host holds the table bus until the VL words are clear, so no answer comes late
   a_no_tbus_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    host_all_tbus_i.vld && (host_all_tbus_i.tbl == KM_TBL_VL) |-> vltab_init_done);
+    (host_all_tbus_i.vld != '0) && (host_all_tbus_i.tbl == KM_TBL_VL) |-> vltab_init_done);
 
   // commit settle
   for (genvar c = 0; c < NUM_CH; c++) begin : g_settle

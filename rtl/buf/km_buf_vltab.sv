@@ -78,12 +78,12 @@ module km_buf_vltab
   logic         tb_wr;
   logic         tb_word;
   km_vl_idx_t   tb_vl;
-  logic         tb_ack_q;
+  km_tbus_tag_t tb_ack_q;  // the answered request's tag (its vld)
   logic         tb_rd_q;
   logic         tb_word_q;
   logic         tb_bank_q;
 
-  assign tb_ours = host_all_tbus_i.vld && (host_all_tbus_i.tbl == KM_TBL_VL) &&
+  assign tb_ours = (host_all_tbus_i.vld != '0) && (host_all_tbus_i.tbl == KM_TBL_VL) &&
       (host_all_tbus_i.addr[2:1] == 2'b00) && (host_all_tbus_i.addr[15:3] < 13'(NUM_VL));
   assign tb_serve = tb_pend_q && !init_q;
   assign tb_rd = tb_serve && !tb_q.we;
@@ -95,7 +95,7 @@ module km_buf_vltab
     if (!rst_n) begin
       tb_q <= '0;
       tb_pend_q <= 1'b0;
-      tb_ack_q <= 1'b0;
+      tb_ack_q <= '0;
       tb_rd_q <= 1'b0;
       tb_word_q <= 1'b0;
       tb_bank_q <= 1'b0;
@@ -106,7 +106,7 @@ module km_buf_vltab
       end else if (tb_serve) begin
         tb_pend_q <= 1'b0;
       end
-      tb_ack_q  <= tb_serve;
+      tb_ack_q  <= tb_serve ? tb_q.vld : '0;
       tb_rd_q   <= tb_rd;
       tb_word_q <= tb_word;
       tb_bank_q <= !host_all_bank_i.active;

@@ -34,7 +34,8 @@ module km_rcs_tbl
   logic                    tb_bag_go;
   logic                    tb_size_go;
   logic                    tb_rd_q;
-  logic                    tb_ack_q;
+  km_tbus_tag_t            tb_rd_tag_q;
+  km_tbus_tag_t            tb_ack_q;  // the answered request's tag (its vld)
   logic         [    31:0] tb_rdata_q;
 
   logic                    bag_en;
@@ -82,7 +83,7 @@ module km_rcs_tbl
     if (!rst_n) begin
       tb_q      <= '0;
       tb_pend_q <= 1'b0;
-    end else if (host_all_tbus_i.vld) begin
+    end else if (host_all_tbus_i.vld != '0) begin
       tb_q      <= host_all_tbus_i;
       tb_pend_q <= 1'b1;
     end else if (tb_bag_go || tb_size_go || (tb_pend_q && !tb_bag && !tb_size)) begin
@@ -93,11 +94,13 @@ module km_rcs_tbl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_rd_q    <= 1'b0;
-      tb_ack_q   <= 1'b0;
+      tb_rd_tag_q <= '0;
+      tb_ack_q   <= '0;
       tb_rdata_q <= '0;
     end else begin
       tb_rd_q    <= tb_bag_go;
-      tb_ack_q   <= tb_rd_q;
+      tb_rd_tag_q <= tb_q.vld;
+      tb_ack_q   <= tb_rd_q ? tb_rd_tag_q : '0;
       tb_rdata_q <= (tb_rd_q && !tb_q.we) ? bag_o : '0;
     end
   end

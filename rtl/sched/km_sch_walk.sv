@@ -297,14 +297,15 @@ module km_sch_walk
   logic                      tb_go;
   logic                      tb_rd_q;
   ent_word_e                 tb_word_q;
-  logic                      tb_ack_q;
+  km_tbus_tag_t              tb_rd_tag_q;
+  km_tbus_tag_t              tb_ack_q;  // the answered request's tag (its vld)
   logic         [      31:0] tb_rdata_q;
   logic         [RAM_AW-1:0] tb_addr;
   logic                      shadow;
   ent_word_e                 tb_word;
 
   assign shadow = !host_all_bank_i.active;
-  assign tb_mine   = host_all_tbus_i.vld && host_all_tbus_i.tbl == KM_TBL_DISP &&
+  assign tb_mine   = (host_all_tbus_i.vld != '0) && host_all_tbus_i.tbl == KM_TBL_DISP &&
                      host_all_tbus_i.ch == km_ch_t'(CH);
   assign tb_is_cnt = tb_q.addr == TBL_COUNT_ADDR;
   assign tb_is_ent = tb_q.addr < 16'(NUM_SCHED << ENT_WORDS_LOG2);
@@ -352,18 +353,20 @@ module km_sch_walk
     if (!rst_n) begin
       tb_rd_q    <= 1'b0;
       tb_word_q  <= WORD_OFF;
-      tb_ack_q   <= 1'b0;
+      tb_rd_tag_q <= '0;
+      tb_ack_q   <= '0;
       tb_rdata_q <= '0;
     end else begin
       tb_rd_q    <= tb_go && tb_is_ent && !tb_q.we;
       tb_word_q  <= tb_word;
-      tb_ack_q   <= tb_go && (tb_q.we || !tb_is_ent);
+      tb_rd_tag_q <= tb_q.vld;
+      tb_ack_q   <= (tb_go && (tb_q.we || !tb_is_ent)) ? tb_q.vld : '0;
       tb_rdata_q <= '0;
       if (tb_go && tb_is_cnt && !tb_q.we) begin
         tb_rdata_q <= 32'(cnt_q[shadow]);
       end
       if (tb_rd_q) begin
-        tb_ack_q <= 1'b1;
+        tb_ack_q <= tb_rd_tag_q;
         unique case (tb_word_q)
           WORD_INFO: begin
             tb_rdata_q <= {
