@@ -44,16 +44,21 @@ failures, not counted.
   after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
   break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
-* formal_host_tbus.prove_late (``make formal``) and formal_sva_host_tbus_late (``make test``):
-  the table bus has no tag, so an owner that answers a timed-out request late ends the next
-  request with that answer. Base-case trace: request 1 times out, its result is taken, request
-  2 goes out two cycles later in the same cycle as request 1's late answer, and the master shows
-  that answer as request 2's in the next cycle (``a_done``, ``a_result`` fail at step 23); the
-  random run fails ``a_done`` at 2,079 ns. With owners inside the bus contract (no answer
-  after TBUS_TIMEOUT) the same properties pass (formal_host_tbus.prove, formal_sva_host_tbus).
-  Nothing in the design stops an owner from answering late: the request stage only keeps the
-  bus shut during the clear after reset. Whether any owner can answer after TBUS_TIMEOUT was not
-  checked.
+* formal_host_tbus.prove, .prove_late, .cover (``make formal``), formal_sva_host_tbus and
+  formal_sva_host_tbus_late (``make test``): the table bus now tags its requests (``vld`` and
+  ``ack`` are the one-hot tag, spec "Table bus") so that a late answer to a timed-out request
+  no longer ends the next one, but the harness in ``dv/formal/host_tbus`` still models ``vld``
+  and ``ack`` as single bits and its owners do not echo the tag. The unchanged harness fails at
+  once: ``a_done`` and ``l_state`` at base-case step 4 (prove, prove_late),
+  ``c_late_ack_waiting`` unreached (cover), ``a_req_from_start`` at 445 ns and 185 ns (random
+  runs). A copy of the harness whose owner model echoes the tag (one late answer at a time,
+  from the request that timed out last) passes both random runs, 415 late answers ignored while
+  a request waited (seed 19); its proofs are listed in ``verification.rst``. The harness belongs
+  to verification and was not changed.
+* The tag repeats after four timeouts: a late answer is ignored only while fewer than four
+  timeouts lie between its request and the answer. No owner is known to answer after
+  TBUS_TIMEOUT; the buffer's VL words wait for the clear after reset, which the request stage
+  keeps the bus shut for.
 
 Not built or not run
 --------------------

@@ -838,10 +838,14 @@ Table bus and commit proofs
 ``dv/formal/host_tbus`` proves km_host_tbus inside km_host_ctl against a reference of the bus
 contract: one request at a time, none before the clear after reset, the own owner's answer or
 the timeout exactly TBUS_TIMEOUT + 1 cycles after vld, the port protocol. With owners inside
-the contract (``prove``, formal_sva_host_tbus) it passes; with owners that may answer a
-timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer is taken as the
-next request's (known issue). Two scratch faults were caught by ``prove``: the timeout one cycle
-early (``a_done``) and the open gate removed (``a_no_req_before_open``).
+the contract (``prove``, formal_sva_host_tbus) it passed; with owners that may answer a
+timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer was taken as
+the next request's. Two scratch faults were caught by ``prove``: the timeout one cycle early
+(``a_done``) and the open gate removed (``a_no_req_before_open``). Since the table bus tags its
+requests (``vld`` and ``ack`` are the one-hot tag) the harness, which models them as single
+bits without the owners' echo, fails all five checks (known issue); a copy of it whose owners
+echo the tag passed prove, prove_late, cover and both random runs, and caught a master that
+takes any ack (``prove_late``: ``a_result``).
 
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
