@@ -1163,11 +1163,14 @@ tb_reset_transition and tb_reset_integrate pass. One fails (``known_failures.txt
   at 6,000 ns, with no PREEMPT entry in any bank and no commit issued yet; it is sent again
   whole. The same case without its reset and commits (same seed) shows the same cut.
   Everything after the reset passes.
-* tb_commit_sync_frozen_mid failed before the time base kept its cycles through a loss of sync
-  (``units/time.rst``): the target's cycle pulse never came, COMMIT_STATUS read 0x00000143 7 us
-  after the target's start, and no RC or BE frame left during the loss. It now passes: the swap
-  lands on the target's local start without ``sync_ok`` and each channel sends 26 BE frames
-  during the loss (seed 89).
+
+tb_commit_sync_frozen_mid failed before the time base kept its cycles through a loss of sync
+(``units/time.rst``): the target's cycle pulse never came, COMMIT_STATUS read 0x00000143 7 us
+after the target's start, and no RC or BE frame left during the loss. With that change it
+passes: the swap lands on the target's local start without ``sync_ok`` and each channel sends
+26 BE frames during the loss (seed 89). Rerun with that change and the tagged table bus:
+tb_stall_commit, tb_reset_armed, tb_reset_transition and tb_reset_integrate pass, tb_reset_tt_rc
+fails as above (the same 736-byte cut).
 
 Run time 8-62 s each (one core, shared build).
 
