@@ -87,8 +87,12 @@ sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispat
 all_sta_evt[c], all_sta_vlevt       km_port/vl_evt_t     counter events
 ==================================  ===================  ===================================================
 
-Table bus: ``req.vld`` is a one-cycle pulse, one request outstanding, the owner acks exactly once
-within ``TBUS_TIMEOUT`` (16) cycles with ``rdata`` (zero otherwise). Host accesses always address
+Table bus: ``req.vld`` is a one-cycle pulse of the request's tag (one-hot, ``TBUS_TAG_W`` = 4
+bits), one request outstanding; the owner answers exactly once within ``TBUS_TIMEOUT`` (16)
+cycles with ``ack`` equal to that tag and ``rdata`` (both zero otherwise). The master moves to
+the next tag after each timeout and takes only an ack equal to the current one, so a late
+answer never ends another request unless four timeouts came between; two answers OR-ed on the
+bus match no tag. Host accesses always address
 the shadow bank (``~active``). VL words have one owner each (acks and answers reads); other units
 snoop writes.
 
@@ -155,6 +159,12 @@ an expired time compares as past. Synchronized time is (integration cycle,
 ``time_ns - ic_start``); the communication cycle is ``2^CC_LOG2`` integration cycles. Dispatch
 times and transmit stamps refer to start of frame (/S/, the first preamble octet) at the PHY
 interface; receive stamps to the SFD there. Static delays per port and rate are registers.
+
+Loss of synchronization (SM, SC role): the integration and communication cycles keep counting
+on local time from the last origin, with ``sync_ok`` low. TT staging stops (frames already
+staged are launched, [T1]); RC and BE traffic keeps flowing, acceptance windows keep their
+cycle, and a commit past its point of no return swaps at its target's local start. The next
+origin (integration, or CA) restarts the cycles on the network's timeline (``units/time.rst``).
 
 Tables
 ------

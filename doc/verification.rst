@@ -930,10 +930,14 @@ Table bus and commit proofs
 ``dv/formal/host_tbus`` proves km_host_tbus inside km_host_ctl against a reference of the bus
 contract: one request at a time, none before the clear after reset, the own owner's answer or
 the timeout exactly TBUS_TIMEOUT + 1 cycles after vld, the port protocol. With owners inside
-the contract (``prove``, formal_sva_host_tbus) it passes; with owners that may answer a
-timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer is taken as the
-next request's (known issue). Two scratch faults were caught by ``prove``: the timeout one cycle
-early (``a_done``) and the open gate removed (``a_no_req_before_open``).
+the contract (``prove``, formal_sva_host_tbus) it passed; with owners that may answer a
+timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer was taken as
+the next request's. Two scratch faults were caught by ``prove``: the timeout one cycle early
+(``a_done``) and the open gate removed (``a_no_req_before_open``). Since the table bus tags its
+requests (``vld`` and ``ack`` are the one-hot tag) the harness, which models them as single
+bits without the owners' echo, fails all five checks (known issue); a copy of it whose owners
+echo the tag passed prove, prove_late, cover and both random runs, and caught a master that
+takes any ack (``prove_late``: ``a_result``).
 
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
@@ -1252,21 +1256,22 @@ tb_reset_integrate         bench 10G   SC; reset while the first INs are in the 
 =========================  ==========  ========================================================
 
 Results (seeds as in ``stall_reset.mk``): tb_stall_commit, tb_commit_sync_lost,
-tb_commit_sync_return, tb_commit_sync_frozen, tb_reset_armed, tb_reset_transition and
-tb_reset_integrate pass. Two fail (``known_failures.txt``):
+tb_commit_sync_return, tb_commit_sync_frozen, tb_commit_sync_frozen_mid, tb_reset_armed,
+tb_reset_transition and tb_reset_integrate pass. One fails (``known_failures.txt``):
 
 * tb_reset_tt_rc, on one frame before its reset: a 905-byte RC frame of VL 0x0D0B on ch0
   starts 5,239 ns into cycle 3 and is cut at 736 bytes (/E/), 170 ns before a RESERVE dispatch
   at 6,000 ns, with no PREEMPT entry in any bank and no commit issued yet; it is sent again
   whole. The same case without its reset and commits (same seed) shows the same cut.
   Everything after the reset passes.
-* tb_commit_sync_frozen_mid: 7 us after the target cycle's start COMMIT_STATUS reads
-  0x00000143 (ARMED, LOCKED, FROZEN, no swap); no swap is seen for that commit at all (the
-  sync loss clears the cycle origin, so the target's cycle pulse never comes); it ends without
-  a swap before the next commit, whose swap then leaves bank 0 active, not bank 1. From the
-  loss (499.9 us) until TT dispatch resumes (639.9 us) neither channel sends an RC or BE frame;
-  the same case without its commits sends 25 BE frames a channel in that time. Later errors (TT frames at bank 0 offsets, port tx
-  counts) follow from the missing swap.
+
+tb_commit_sync_frozen_mid failed before the time base kept its cycles through a loss of sync
+(``units/time.rst``): the target's cycle pulse never came, COMMIT_STATUS read 0x00000143 7 us
+after the target's start, and no RC or BE frame left during the loss. With that change it
+passes: the swap lands on the target's local start without ``sync_ok`` and each channel sends
+26 BE frames during the loss (seed 89). Rerun with that change and the tagged table bus:
+tb_stall_commit, tb_reset_armed, tb_reset_transition and tb_reset_integrate pass, tb_reset_tt_rc
+fails as above (the same 736-byte cut).
 
 Run time 8-62 s each (one core, shared build).
 

@@ -26,7 +26,9 @@ km_host_ctl     request stage: window decode and range checks, one table-bus req
                 late into a later request), response register; ERR without a bus cycle for
                 anything refused locally
 km_host_regs    every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
-km_host_tbus    table-bus master: ``vld`` pulse, ack or timeout after TBUS_TIMEOUT (16) cycles
+km_host_tbus    table-bus master: ``vld`` pulse of the one-hot tag, ack equal to that tag or
+                timeout after TBUS_TIMEOUT (16) cycles; the tag rotates after each timeout, so
+                a late answer (the old tag) is ignored
 km_host_irq     status set on source rising edges, W1C, enable, registered level
 km_host_skid    registered two-entry skid stage, full throughput, readyLatency 0
 km_host_commit  bank commit: lock, image walk and CRC, arming, swap, TRANSITION, active bank
@@ -103,8 +105,9 @@ swap                    on ``cc_pulse`` with ``cc_num == target_cc``, with ``syn
                         ``armed = 0``
 cycle length            IC_DUR or CC_LOG2 differing from its value at COMMIT, before the point of
                         no return: code 13 (the checks and the target used the old length)
-sync lost               no swap without ``sync_ok`` unless FROZEN; a new cycle origin when sync
-                        returns is a jump (re-check, code 11 if the lead is lost)
+sync lost               no swap without ``sync_ok`` unless FROZEN; the cycles coast on local time
+                        (``time.rst``), so a FROZEN target swaps at its local start; a new cycle
+                        origin when sync returns is a jump (re-check, code 11 if the lead is lost)
 transition              ``transition = 1`` from the swap until ``cc_start + TRANSITION``
 done                    TRANSITION over, ``settle_busy`` low (buffer, below) and ``old_busy`` low
                         (schedulers, below): the retired bank (now the shadow) unlocks; DONE and
@@ -183,15 +186,17 @@ cycle and across its end); late arming; a COMMIT_CYCLE write while armed, both f
 moving the target; a cycle jump past the target; host counter reads during the walk; locked
 writes refused; direct BANK writes. The point of no return was run in tb_commit_move_lead,
 tb_commit_recheck_lead and tb_commit_cc_len (writes 1 µs before the target answer ERR, the swap
-lands on the target, no assertion fires); those tests still expect the rule before it. Not run: lost sync (cc_valid low) while armed, table-bus
-timeouts during the walk, count words above the table size.
+lands on the target, no assertion fires); those tests still expect the rule before it. A loss
+of sync while armed is run in tb_commit_sync_lost, _return, _frozen and _frozen_mid. Not run:
+table-bus timeouts during the walk, count words above the table size.
 
 Assertions
 ----------
 
 Bound checkers ``km_host_*_chk``: one WB answer per accepted request and never ACK with ERR; FIFO
 outputs stable while not taken; one table-bus request outstanding, exactly one answer per request
-within TBUS_TIMEOUT + 1, no ack outside a request, rdata zero without ack; skid stability on both
+within TBUS_TIMEOUT + 1, no ack outside a request, an ack equal to the request's tag, rdata
+zero without ack, ``vld`` one-hot or zero; skid stability on both
 sides and depth ≤ 2; STALL high in the Wishbone reset; no table-bus request before the clear
 is done; on the BANK register view, swap exactly on a change and only while
 disabled; irq level equal to OR(status & enable). ``km_host_commit_chk``: a commit swap only in the cycle after
