@@ -1,8 +1,10 @@
 RAM mapping on ASAP7
 ====================
 
-Status: planned, not built. Figures are computed from the platform LEF sizes and the RAM
-inventory of an elaboration of both configurations; nothing below has been synthesized.
+Status: planned, not built, apart from ``rst_n`` on both wrappers (read valid and row flops
+reset, connected at every instance), which is built. Figures are computed from the platform LEF
+sizes and the RAM inventory of an elaboration of both configurations; nothing below has been
+synthesized.
 
 Every array of the block, in both configurations, goes onto a fakeram (one port) or fakeregfile
 (1R1W, also under the single-port wrapper) macro wherever the macro with its 2 µm halo is

@@ -377,6 +377,7 @@ module km_buf_cells
       .WIDTH(CELL_W)
   ) u_link_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (lnk_wen),
       .waddr(lnk_waddr),
       .wdata(lnk_wdata),
@@ -485,6 +486,7 @@ module km_buf_cells
       .WIDTH(DESC_W)
   ) u_desc_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (dsc_wen),
       .waddr(dsc_waddr),
       .wdata(dsc_wdata),

@@ -66,6 +66,7 @@ module km_buf_lq
       .WIDTH(ENT_W)
   ) u_qlink_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (ram_wen),
       .waddr(ram_waddr),
       .wdata(ram_wdata),

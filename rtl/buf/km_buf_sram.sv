@@ -94,6 +94,7 @@ module km_buf_sram
         .WIDTH(WORD_W)
     ) u_ram (
         .clk(clk),
+        .rst_n(rst_n),
         .en(en_s1),
         .we(we_s1),
         .addr(addr_s1),

@@ -300,6 +300,7 @@ module km_buf_txq
       .WIDTH($bits(km_ring_row_t))
   ) u_ring_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (row_wen),
       .waddr((ring_state_q == R_INIT) ? init_idx_q : ring_vl_q),
       .wdata(row_wr),

@@ -162,6 +162,7 @@ module km_buf_vltab
           .WIDTH(32)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .wen  (vl_wen && vl_wsel[b][w]),
           .waddr(vl_waddr),
           .wdata(vl_wdata),
@@ -286,6 +287,7 @@ module km_buf_vltab
       .WIDTH(SN_W)
   ) u_sn_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (init_q || sn_busy_q),
       .waddr(init_q ? init_idx_q : sn_vl_q),
       .wdata(init_q ? '0 : sn_next),

@@ -5,6 +5,7 @@ module km_ram_1p #(
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    input  logic             rst_n,  // resets the macro path's read select, not the contents
     input  logic             en,     // one access per cycle
     input  logic             we,
     input  logic [   AW-1:0] addr,
@@ -26,6 +27,7 @@ module km_ram_1p #(
         .WIDTH(WIDTH)
     ) u_asap7 (
         .clk  (clk),
+        .rst_n(rst_n),
         .en   (en),
         .we   (we),
         .addr (addr),
@@ -35,8 +37,13 @@ module km_ram_1p #(
 `endif
   end else begin : g_flop
     // Contents are not reset or initialized: users never read a word they did not write.
+    // rdata_q is read data that no user looks at before its first read, so it is not reset.
     logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_rst_n;
+    assign unused_rst_n = rst_n;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     always_ff @(posedge clk) begin
       if (en && we) begin

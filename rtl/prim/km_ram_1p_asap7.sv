@@ -7,6 +7,7 @@ module km_ram_1p_asap7 #(
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             en,
     input  logic             we,
     input  logic [   AW-1:0] addr,
@@ -284,18 +285,26 @@ module km_ram_1p_asap7 #(
   end
 
   // The macro output is not defined after a write or an idle cycle, so the wrapper keeps the
-  // last read word itself to honour "held until the next read". No reset port: rdata is
-  // undefined before the first read, as in the flop model.
-  always_ff @(posedge clk) begin
-    read_q <= en && !we;
+  // last read word itself to honour "held until the next read". The read select is reset so
+  // that rdata comes from the hold register, never from an undefined macro row, until a read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= en && !we;
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (en && !we) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q <= '0;
+    end else if (en && !we) begin
       read_row_q <= row;
     end
   end
 
+  // Data only, not reset: before the first read rdata is undefined, as in the flop model, and
+  // no user looks at it then.
   always_ff @(posedge clk) begin
     if (read_q) begin
       rdata_hold_q <= rdata;

@@ -7,6 +7,7 @@ module km_ram_1r1w_asap7 #(
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
+    input  logic             rst_n,
     input  logic             wen,
     input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
@@ -159,17 +160,26 @@ module km_ram_1r1w_asap7 #(
   end
 
   // Keep the last read word in the wrapper: the macro output is not defined on idle cycles.
-  // No reset port: rdata is undefined before the first read, as in the flop model.
-  always_ff @(posedge clk) begin
-    read_q <= ren;
+  // The read select is reset so that rdata comes from the hold register, never from an
+  // undefined macro row, until a read.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= ren;
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (ren) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_row_q <= '0;
+    end else if (ren) begin
       read_row_q <= rrow;
     end
   end
 
+  // Data only, not reset: before the first read rdata is undefined, as in the flop model, and
+  // no user looks at it then.
   always_ff @(posedge clk) begin
     if (read_q) begin
       rdata_hold_q <= rdata;

@@ -10,8 +10,8 @@ module km_ram_1r1w_chk #(
     input logic [AW-1:0] raddr
 );
 
-  // The wrapper has no reset: from random initial state its users' control flops are arbitrary
-  // until their reset has been applied on the first clock edges, so checking starts after that.
+  // From random initial state the users' control flops, and their synchronized reset, are
+  // arbitrary until the first clock edges have applied it, so checking starts after that.
   logic [1:0] warm_q;
   initial warm_q = 2'd0;  // checker only, never synthesized
   always @(posedge clk) if (warm_q != 2'd3) warm_q <= warm_q + 2'd1;

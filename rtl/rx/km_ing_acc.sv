@@ -208,6 +208,7 @@ module km_ing_acc
       .WIDTH(32)
   ) u_open_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (wr_open),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata),
@@ -221,6 +222,7 @@ module km_ing_acc
       .WIDTH(32)
   ) u_close_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (wr_close),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata),
@@ -234,6 +236,7 @@ module km_ing_acc
       .WIDTH(VL_W)
   ) u_vl_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (wr_vl),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata[VL_W-1:0]),

@@ -271,6 +271,7 @@ module km_ing_check
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (c4_upd_q || c4_psn_upd_q),
       .waddr(c4_vl_q),
       .wdata(state_wdata),

@@ -146,6 +146,7 @@ module km_ing_vltab
         .WIDTH(FLAGS_W)
     ) u_flags_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_flags[b]),
         .waddr(vl_entry),
         .wdata(flags_wdata),
@@ -159,6 +160,7 @@ module km_ing_vltab
         .WIDTH(SIZE_W)
     ) u_size_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_size[b]),
         .waddr(vl_entry),
         .wdata(size_wdata),
@@ -172,6 +174,7 @@ module km_ing_vltab
         .WIDTH(32)
     ) u_bag_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_bag[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),
@@ -185,6 +188,7 @@ module km_ing_vltab
         .WIDTH(32)
     ) u_jit_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_jit[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),

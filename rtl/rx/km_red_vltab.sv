@@ -103,6 +103,7 @@ module km_red_vltab
         .WIDTH(32)
     ) u_skew_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (wr_skew && (b == int'(shadow_bank))),
         .waddr(tbus_req_i.addr[3+:VL_W]),
         .wdata(tbus_req_i.wdata),

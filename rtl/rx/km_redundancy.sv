@@ -166,6 +166,7 @@ module km_redundancy
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (state_wen),
       .waddr(state_waddr),
       .wdata(state_wdata),

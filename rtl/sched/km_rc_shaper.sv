@@ -128,6 +128,7 @@ module km_rc_shaper
       .WIDTH($bits(vlq_t))
   ) u_vlq_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (q_wen),
       .waddr(q_waddr),
       .wdata(q_wdata),
@@ -141,6 +142,7 @@ module km_rc_shaper
       .WIDTH($bits(pace_t))
   ) u_pace_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (pace_wen),
       .waddr(pace_waddr),
       .wdata(pace_wdata),
@@ -155,6 +157,7 @@ module km_rc_shaper
       .WIDTH(CELL_W)
   ) u_link_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (link_wen),
       .waddr(link_waddr),
       .wdata(link_wdata),
@@ -168,6 +171,7 @@ module km_rc_shaper
       .WIDTH($bits(cell_desc_t))
   ) u_cdesc_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (cdesc_wen),
       .waddr(cdesc_waddr),
       .wdata(cdesc_wdata),

@@ -50,6 +50,7 @@ module km_rcs_tbl
       .WIDTH(BAG_W)
   ) u_bag_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (bag_en),
       .we   (bag_we),
       .addr (bag_addr),
@@ -63,6 +64,7 @@ module km_rcs_tbl
       .WIDTH(CNT_W)
   ) u_depth_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (depth_en),
       .we   (depth_we),
       .addr (depth_addr),

@@ -80,6 +80,7 @@ module km_sch_walk
       .WIDTH(OFF_W)
   ) u_off_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (off_en),
       .we   (off_we),
       .addr (off_addr),
@@ -92,6 +93,7 @@ module km_sch_walk
       .WIDTH(INFO_W)
   ) u_info_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (info_en),
       .we   (info_we),
       .addr (info_addr),
@@ -104,6 +106,7 @@ module km_sch_walk
       .WIDTH(OFF_W)
   ) u_res_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (res_en),
       .we   (off_we),
       .addr (off_addr),
@@ -116,6 +119,7 @@ module km_sch_walk
       .WIDTH(OFF_W)
   ) u_pre_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (pre_en),
       .we   (off_we),
       .addr (off_addr),

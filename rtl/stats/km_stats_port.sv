@@ -356,6 +356,7 @@ module km_stats_port
       .WIDTH(CTR_W)
   ) u_evt_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (wr_vld_q && !wr_oct_q),
       .waddr(evt_addr(wr_ch_q, wr_slot_q)),
       .wdata(wr_data_q[CTR_W-1:0]),
@@ -369,6 +370,7 @@ module km_stats_port
       .WIDTH(OCT_W)
   ) u_oct_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (wr_vld_q && wr_oct_q),
       .waddr(oct_addr(wr_ch_q, wr_slot_q)),
       .wdata(wr_data_q),

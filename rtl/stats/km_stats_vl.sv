@@ -263,6 +263,7 @@ module km_stats_vl
       .WIDTH(CTR_W)
   ) u_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (ram_en),
       .we   (ram_we),
       .addr (ram_addr),

@@ -70,6 +70,7 @@ module km_sync_log
       .WIDTH(ENTRY_W)
   ) u_log_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .wen  (eval_vld_i),
       .waddr(wr_count_q[IDX_W-1:0]),
       .wdata(entry_wdata),

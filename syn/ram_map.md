@@ -14,7 +14,10 @@ ceil(WIDTH / macro width) wide. The type is chosen at elaboration for the least 
 from the LEF sizes, each macro grown by a 2 µm halo per side (the flow's MACRO_PLACE_HALO), fewer
 macros on a tie. The high address bits pick the row (chip enable); the wrapper registers the row
 and keeps the last read word in flops, so `rdata` holds after writes and idle cycles whatever the
-macro output does. Examples: 4,096 × 256 → 16 × fakeram7_256x256; 1,024 × 96 → 4 × 3
+macro output does. The read valid and row flops are reset by the wrapper's `rst_n` (each user's
+own synchronized core reset), so after reset `rdata` comes from the hold register until the
+first read; the hold register and the arrays are data and not reset, and the flop path has no
+reset flops at all. Examples: 4,096 × 256 → 16 × fakeram7_256x256; 1,024 × 96 → 4 × 3
 fakeram7_256x32; 4,096 × 12 → 8 × 2 fakeram_512x8.
 
 Files, from `$(PLATFORM_DIR)`: `lef/<macro>.lef` in ADDITIONAL_LEFS and `lib/NLDM/<macro>.lib` in
