@@ -154,6 +154,7 @@ module km_ing_vltab
         .WIDTH(FLAGS_W)
     ) u_flags_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_flags[b]),
         .waddr(vl_entry),
         .wdata(flags_wdata),
@@ -167,6 +168,7 @@ module km_ing_vltab
         .WIDTH(SIZE_W)
     ) u_size_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_size[b]),
         .waddr(vl_entry),
         .wdata(size_wdata),
@@ -180,6 +182,7 @@ module km_ing_vltab
         .WIDTH(32)
     ) u_bag_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_bag[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),
@@ -193,6 +196,7 @@ module km_ing_vltab
         .WIDTH(32)
     ) u_jit_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .wen  (ram_wen_jit[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),

@@ -51,6 +51,7 @@ module km_rcs_tbl
       .WIDTH(BAG_W)
   ) u_bag_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (bag_en),
       .we   (bag_we),
       .addr (bag_addr),
@@ -64,6 +65,7 @@ module km_rcs_tbl
       .WIDTH(CNT_W)
   ) u_depth_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (depth_en),
       .we   (depth_we),
       .addr (depth_addr),
