@@ -13,13 +13,30 @@ all: lint test elab
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
 # ---------------------------------------------------------------- lint
-lint: $(addprefix lint_,$(CONFIGS))
+lint: $(addprefix lint_,$(CONFIGS)) lint_asap7
 lint_%:
 	@mkdir -p $(BUILD)/lint_$*
 	$(VERILATOR) --lint-only -Wall --top-module km_top -f rtl/km_$*.f -f rtl/km_chk.f \
 	  --Mdir $(BUILD)/lint_$* 2>&1 | tee $(BUILD)/lint_$*/verilator.log; test $${PIPESTATUS[0]} -eq 0
 	slang --top km_top -f rtl/km_$*.f -f rtl/km_chk.f 2>&1 | tee $(BUILD)/lint_$*/slang.log; \
 	  test $${PIPESTATUS[0]} -eq 0
+
+# the tape-out RAM path: bench with the ASAP7 macro mapping on the macro models (dv/macro), and
+# every model on its own, as the bench instantiates only some of them
+MACRO_MODELS := $(basename $(notdir $(wildcard dv/macro/fake*.sv)))
+lint_asap7:
+	@mkdir -p $(BUILD)/lint_asap7
+	@test -n "$(MACRO_MODELS)" || { echo "no macro models in dv/macro"; exit 1; }
+	$(VERILATOR) --lint-only -Wall --top-module km_top +define+KM_ASAP7_MACROS -f rtl/km_bench.f \
+	  -f rtl/km_chk.f -f dv/macro/files.f --Mdir $(BUILD)/lint_asap7 2>&1 | \
+	  tee $(BUILD)/lint_asap7/verilator.log; test $${PIPESTATUS[0]} -eq 0
+	for m in $(MACRO_MODELS); do \
+	  $(VERILATOR) --lint-only -Wall --top-module $$m -f dv/macro/files.f \
+	    --Mdir $(BUILD)/lint_asap7 || exit 1; \
+	done 2>&1 | tee -a $(BUILD)/lint_asap7/verilator.log; test $${PIPESTATUS[0]} -eq 0
+	slang --top km_top $(addprefix --top ,$(MACRO_MODELS)) +define+KM_ASAP7_MACROS \
+	  -f rtl/km_bench.f -f rtl/km_chk.f -f dv/macro/files.f 2>&1 | \
+	  tee $(BUILD)/lint_asap7/slang.log; test $${PIPESTATUS[0]} -eq 0
 
 # ---------------------------------------------------------------- elab
 elab: $(addprefix elab_,$(CONFIGS))

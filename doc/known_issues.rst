@@ -126,6 +126,23 @@ Not covered by a project test
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
   was late, so the case was not produced at the top level.
+* Tape-out RAM path (the ``*_asap7`` tests): the wrappers' hold of the last read word is not
+  exercised. With the hold removed from ``km_ram_1p_asap7`` or ``km_ram_1r1w_asap7`` (a copy
+  outside ``rtl/``, read data straight from the macro), tb_be_loop_asap7, tb_tx_pause_asap7 and
+  tb_rx_vl_asap7 still pass, so in these runs no user takes read data after the cycle that
+  follows its read. A write-first fakeregfile (a read on the write's edge gets the new word)
+  passes them too, though the descriptor macros see 18 such reads in tb_be_loop_asap7 (counted
+  by hand): the tests neither show that the design needs the old-word assumption nor check it.
+  Rows 1 and 2 of the VL counter macros (fakeram7_256x32, three deep) are written by the reset
+  sweep but read in none of the three.
+* The macro models' X mode (no ``+km_macro_random``) runs in no test: the project's simulations
+  are two-state. The flight configuration is not simulated on the macro mapping, and not in
+  ``lint_asap7``: Verilator -Wall on it (by hand) stops on SYNCASYNCNET for
+  ``u_rst_core.u_sync.sync_out_q``, the buffer manager's asynchronous reset (km_buf_mgr line
+  283) also used in a checker's ``disable iff`` (km_buf_cells_chk line 84); without the macro
+  mapping flight lints clean, and slang passes both.
+* tb_tx_tt_10g's case on the macro build passes (3.3 ns over 10,240 TT frames) but takes 70 s
+  of CPU, so it is not in ``make test``; tb_tx_pause_asap7 (23 s) carries TT there instead.
 
 Weaknesses
 ----------

@@ -94,6 +94,12 @@ model_selftest     –            model known cases: CRC, writer checks and padd
                                 peer and transparent clock; pcap decoded by tshark
 tb_be_loop         bench 10G    160 BE frames, masks 1/2/3, 60-1514 bytes, host → both
                                 channels → switch → echo peer → block → host
+tb_be_loop_asap7   bench 10G,   tb_be_loop's case on the ASAP7 macro mapping and the macro
+                   macros       models (tape-out RAM path, below); own build
+tb_tx_pause_asap7  bench 1G +   tb_tx_pause's case on that build: TT, RC and BE out, so the RC
+                   10G, macros  descriptor macros carry traffic
+tb_rx_vl_asap7     bench 10G,   tb_rx_vl's case on that build: TT and RC in, through the
+                   macros       redundancy state macros
 tb_be_reset        bench 10G    as tb_be_loop with a block reset in the middle of traffic,
                                 reprogramming, and traffic again
 tb_rx_vl           bench 10G    TT/RC from peers on both channels: first-valid-wins,
@@ -119,6 +125,44 @@ tb_flight_smoke    flight 10G   three channels: TT, RC, BE out on all, VL frames
 tb_pcap            bench 1G +   mixed traffic, then tshark decode of every pcap
                    100M
 =================  ===========  ==============================================================
+
+Tape-out RAM path
+-----------------
+
+``make lint`` (``lint_asap7``) and the ``*_asap7`` tests build the bench with
+``KM_ASAP7_MACROS``, so every RAM wrapper over 4,096 bits is the macro tiling of
+``syn/ram_map.md``, on behavioural models of the platform macros in ``dv/macro`` (written by
+``gen_macros.py`` from the LEF pin lists and ``syn/config.mk`` KM_MACROS; the platform's own
+Verilog models are not used).
+
+======================  =====================================================================
+model                   behaviour
+======================  =====================================================================
+fakeram*, 15 types      one port: write on clk with ce_in and we_in; read with ce_in, we_in low;
+(km_fakeram_model)      rd_out on the next edge; after a write or an idle cycle rd_out is X
+fakeregfile*, 3 types   1R1W: write on wclk with wen_in, only bits with wmask_in set; read on
+(km_fakeregfile_model)  rclk with ren_in; rdata_out is X after an rclk edge without ren_in; a
+                        read of the word written on the same edge returns the old word
+                        (assumed, as ``km_ram_1r1w`` needs: the Liberty files do not say)
+both                    contents X at the start; with ``+km_macro_random`` (the Verilator
+                        runs) a fresh random word instead of X, so a design that uses a stale
+                        macro output fails in two-state simulation; controls asserted known
+======================  =====================================================================
+
+The bench instantiates fakeram7_256x256 (packet buffer), fakeram7_256x32 (VL counters),
+fakeregfile_128x64 (descriptors, queue links, RC descriptors) and fakeregfile_64x64 (redundancy
+state); ``lint_asap7`` also lints each of the 18 models on its own. unit_macro_models checks the
+models (fakeram_32x46, fakeregfile_32x46) against plain arrays: 20,000 random cycles, reads of
+written words only, masked writes, reads on the write's edge, and stale outputs that must not
+repeat the last read word (at most 50 times by chance).
+
+Runs at the first writing: tb_be_loop_asap7, tb_tx_pause_asap7, tb_rx_vl_asap7 and
+unit_macro_models pass (5, 23, 6 and 0.01 s of CPU; the bench build with macros takes 75-170 s
+on the shared machine). tb_tx_tt_10g's case on that build passes (3.3 ns over 10,240 TT frames)
+in 70 s of CPU and is not in the suite. unit_macro_models fails, as it should, on models with
+the stale output held (6,665 of 19,115 stale cycles equal to the last read), the write mask
+ignored, or a blocking write. Each macro-mapped RAM of the bench is written and read in at
+least one of the three tests; what they do not exercise is in the known issues.
 
 Transmit-side tests
 -------------------

@@ -70,7 +70,8 @@ and zlib; `.ci/run` installs the missing packages and runs the test command:
 make lint test formal elab
 ```
 
-- `make lint`: Verilator -Wall and slang on both configurations, with the checkers.
+- `make lint`: Verilator -Wall and slang on both configurations, with the checkers, and on the
+  bench with the ASAP7 macro mapping (`KM_ASAP7_MACROS`) over the macro models in `dv/macro`.
 - `make test`: unit, formal-property and top-level tests from random initial state with
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,

@@ -21,7 +21,9 @@ Files, from `$(PLATFORM_DIR)`: `lef/<macro>.lef` in ADDITIONAL_LEFS and `lib/NLD
 ADDITIONAL_LIBS (both corners use the same file), for each macro the netlist instantiates
 (`grep -o 'fake[a-z0-9_]*'` on the synthesized netlist lists them). The macros have no GDS
 (GDS_ALLOW_EMPTY = fake.*). Their Verilog models in `verilog/` are not used: the fakeregfile model
-there has the one-port pin list, and the fakeram model ORs write data into the word.
+there has the one-port pin list, and the fakeram model ORs write data into the word. Simulation
+and lint of this path use the behavioural models in `dv/macro` (`make lint_asap7`, the
+`*_asap7` tests).
 
 Assumed, not checked by the platform files: a fakeregfile read of the address written on the same
 edge returns the old word, as `km_ram_1r1w` promises.
