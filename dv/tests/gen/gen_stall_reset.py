@@ -94,7 +94,7 @@ def gen_stall_commit():
         host(c, "rc", 10, cyc * CC + 3000, f(10, rng.randrange(64, 300)))
         host(c, "tt", 7, cyc * CC + 4000, f(7, 80))
     end = 16 * CC
-    c.lines.append(f"load be 3 {PEER_HEX} 64 1514 3000 {end}")
+    c.load_be(3, PEER_HEX, 64, 1514, 3000, end)
     c.opt("run", 2 * CC)
     c.opt("max_cycles", (end + 400000) // 2)
     c.write()
@@ -167,7 +167,7 @@ def sync_commit_case(name, title, commits, cycles, opts=()):
         c.load("tt", vl, 60 + 8 * vl, IC, phase, (GAP + 2) * IC)
         c.load("tt", vl, 60 + 8 * vl, IC, RESUME * IC + phase, end)
     c.load("rc", 10, 200, 10000, 3000, end)
-    c.lines.append(f"load be 3 {PEER_HEX} 64 400 6000 {end}")
+    c.load_be(3, PEER_HEX, 64, 400, 6000, end)
     c.opt("run", 2 * IC)
     c.opt("max_cycles", (end + 600000) // 2)
     c.write()
@@ -238,7 +238,7 @@ def gen_sync_frozen_mid():
         c.load("tt", vl, 60 + 8 * vl, cc, phase, 9 * cc + 3000)
         c.load("tt", vl, 60 + 8 * vl, cc, 14 * cc + phase, end)
     c.load("rc", 10, 200, 10000, 3000, end)
-    c.lines.append(f"load be 3 {PEER_HEX} 64 400 6000 {end}")
+    c.load_be(3, PEER_HEX, 64, 400, 6000, end)
     c.opt("run", 2 * cc)
     c.opt("max_cycles", (end + 600000) // 2)
     c.write()
@@ -265,7 +265,7 @@ def traffic(c, t_from, t_to):
         c.load("tt", vl, 60 + 40 * vl, CC, t_from + phase, t_to)
     c.load("rc", 10, 300, 8000, t_from + 700, t_to)
     c.load("rc", 11, 900, 12000, t_from + 4100, t_to)
-    c.lines.append(f"load be 3 {PEER_HEX} 64 1514 4000 {t_to}")
+    c.load_be(3, PEER_HEX, 64, 1514, 4000, t_to)
 
 
 def reset_case(name, title, reset_at, commits, cycles):
@@ -324,7 +324,7 @@ def gen_reset_integrate():
     c.opt("bp_tx", 10)
     end = 21000 + 60 * IC
     c.load("rc", 10, 200, 10000, 3000, end)
-    c.lines.append(f"load be 3 {PEER_HEX} 64 400 6000 {end}")
+    c.load_be(3, PEER_HEX, 64, 400, 6000, end)
     c.opt("sync_after", 30)
     c.opt("run", 2 * IC)
     c.opt("max_cycles", (end + 600000) // 2)
