@@ -616,3 +616,62 @@ figures unless marked.
      - Figures recomputed with SETTLE_MAX (passes 2.7 / 41 µs); the lag stays 128 ns (SFD to
        compare 40 to 50 ns, 12 ns more); the diagram gets its third part.
      - planned: the km_buf_settle_chk bound in every run; documents with the RTL
+
+Table-bus request tag
+---------------------
+
+The one-hot request tag on the table bus (``req.vld`` and ``ack`` carry the tag; the master
+rotates it after a timeout) was built before this review; the review worked cases through the
+specification's text only. None of the faults below is fixed yet; each is listed in
+``known_issues.rst``. The formal task ``formal_host_tbus.prove_late`` covers the case the tag was
+built for (a late answer with fewer than four timeouts since its request).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 44 26 18
+
+   * - id
+     - sev
+     - failing case
+     - fix or reason
+     - covered by
+   * - Q1
+     - C
+     - The tag repeats after four timeouts: an owner still busy after four timed-out requests
+       (about 72 cycles of queued host requests) answers with the tag of a later request, which
+       takes that answer as its own.
+     - Open. Proposed: an ack bound asserted in every owner (answer within TBUS_TIMEOUT − 1
+       cycles of ``vld``) and a timeout that is sticky and reported rather than rotated.
+     - none yet
+   * - Q2
+     - C
+     - The tag rotates only on a timeout, so two answers to one request from two owners (an
+       address decoded by both) carry one tag: the OR of acks matches and the OR of data is
+       taken; a second answer arriving later ends the next request.
+     - Open. Proposed: one-hot owner decode asserted; a sequence tag that moves on every request.
+     - none yet
+   * - Q3
+     - M
+     - A late answer in the cycle the current owner answers ORs two tags into an ack that
+       matches none: the current request times out although its write landed.
+     - Open (same fix as Q2: per-owner acks).
+     - none yet
+   * - Q4
+     - C
+     - A table word that another unit copies by snooping the write could diverge from its
+       owner's word when the owner refuses or times out; the commit CRC reads the owner's.
+     - Open: to be checked against the RTL (which units snoop table writes).
+     - none yet
+   * - Q5
+     - C
+     - A reset of one side of the host's clock crossing while a request is outstanding: the
+       response FIFO's pointers restart on one side only, and answers shift by one.
+     - Open: the Wishbone and core resets are to be checked against the crossing FIFOs'
+       reset rule.
+     - none yet
+   * - Q6
+     - m
+     - Unstated: the host's answer to a timeout (ERR), an ack on the timeout cycle, a commit
+       image read that times out, reads with side effects (READ_CLEAR) on a timeout.
+     - Open: to be stated in ``units/host.rst``.
+     - none yet

@@ -135,6 +135,11 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* Table-bus request tag, reviewed after it was built (``design_review.rst``, Q1-Q6): the tag
+  repeats after four timeouts, answers of two owners to one request carry one tag, a late answer
+  in the cycle of the current one makes it time out, snooped copies of a table word and the
+  reset of one side of the host's clock crossing with a request outstanding are not settled.
+  None is fixed or tested.
 * tb_commit_b failed on a 1,264-byte BE frame aborted with no PREEMPT entry due: the scheduler
   cut a lower frame for a RESERVE free-by time that had moved earlier after the frame started.
   Fixed in the scheduler (a cut for a RESERVE guard only once the frame has crossed a PREEMPT
