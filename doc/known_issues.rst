@@ -17,21 +17,15 @@ failures, not counted.
   the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
   after the reset (frames, counters, two commits) passes.
 
-* formal_host_tbus.prove, .prove_late, .cover (``make formal``), formal_sva_host_tbus and
-  formal_sva_host_tbus_late (``make test``): the table bus now tags its requests (``vld`` and
-  ``ack`` are the one-hot tag, spec "Table bus") so that a late answer to a timed-out request
-  no longer ends the next one, but the harness in ``dv/formal/host_tbus`` still models ``vld``
-  and ``ack`` as single bits and its owners do not echo the tag. The unchanged harness fails at
-  once: ``a_done`` and ``l_state`` at base-case step 4 (prove, prove_late),
-  ``c_late_ack_waiting`` unreached (cover), ``a_req_from_start`` at 445 ns and 185 ns (random
-  runs). A copy of the harness whose owner model echoes the tag (one late answer at a time,
-  from the request that timed out last) passes both random runs, 415 late answers ignored while
-  a request waited (seed 19); its proofs are listed in ``verification.rst``. The harness belongs
-  to verification and was not changed.
+* formal_host_commit.prove (``make formal``) ends UNKNOWN: ``a_transition_end`` fails in the
+  induction step since km_host_commit also waits for ``old_busy_i`` (schedulers holding
+  retired-bank entries) before it ends the transition, and the harness neither drives that input
+  nor has it in its reference. The proof passes on the commit before that input. Not in
+  ``dv/known_failures.txt``: only a FAIL may be listed there.
 * The tag repeats after four timeouts: a late answer is ignored only while fewer than four
-  timeouts lie between its request and the answer. No owner is known to answer after
-  TBUS_TIMEOUT; the buffer's VL words wait for the clear after reset, which the request stage
-  keeps the bus shut for.
+  timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
+  after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for
+  the clear after reset, which the request stage keeps the bus shut for.
 
 Not built or not run
 --------------------

@@ -934,10 +934,13 @@ the contract (``prove``, formal_sva_host_tbus) it passed; with owners that may a
 timed-out request late (``prove_late``, formal_sva_host_tbus_late) a late answer was taken as
 the next request's. Two scratch faults were caught by ``prove``: the timeout one cycle early
 (``a_done``) and the open gate removed (``a_no_req_before_open``). Since the table bus tags its
-requests (``vld`` and ``ack`` are the one-hot tag) the harness, which models them as single
-bits without the owners' echo, fails all five checks (known issue); a copy of it whose owners
-echo the tag passed prove, prove_late, cover and both random runs, and caught a master that
-takes any ack (``prove_late``: ``a_result``).
+requests (``vld`` and ``ack`` are the one-hot tag) the owners echo the tag: late answers carry
+that of their timed-out request, up to three timeouts back and possibly OR-ed with the own
+answer, and all five checks pass, the late one with 554 late answers ignored while a request
+waited, 66 of them OR-ed with the own answer (seed 19). The cover task reaches a late answer
+four timeouts back that the master takes, the limit of the tag. Two scratch faults were caught
+by ``prove_late``: a master that takes any ack (``a_done``, ``a_result``, ``l_state``; the random
+run ``a_done`` at 815 ns) and a tag that never moves (``l_tag``).
 
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables

@@ -40,6 +40,12 @@ module km_host_tbus_fv_top
 `else
   localparam logic LATE_ANSWERS = 1'b0;
 `endif
+  // cover: also after TBUS_TAG_W timeouts, to show the design's limit
+`ifdef STALE_ANSWERS
+  localparam logic STALE_ANSWERS = 1'b1;
+`else
+  localparam logic STALE_ANSWERS = 1'b0;
+`endif
 
   // Reset in the first cycle; after that reset may come at any time.
   logic init_q = 1'b1;
@@ -82,6 +88,7 @@ module km_host_tbus_fv_top
       .tbus_open_i    (tbus_open_i),
       .ack_late       (ack_late),
       .late_answers   (LATE_ANSWERS),
+      .stale_answers  (STALE_ANSWERS),
       .start_i        (u_ctl.u_tbus.start_i),
       .we_i           (u_ctl.u_tbus.we_i),
       .tbl_i          (u_ctl.u_tbus.tbl_i),
@@ -96,7 +103,8 @@ module km_host_tbus_fv_top
       .host_all_tbus_o(host_all_tbus_o),
       .all_host_tbus_i(all_host_tbus_i),
       .state_q        (u_ctl.u_tbus.state_q),
-      .wait_cnt_q     (u_ctl.u_tbus.wait_cnt_q)
+      .wait_cnt_q     (u_ctl.u_tbus.wait_cnt_q),
+      .tag_q          (u_ctl.u_tbus.tag_q)
   );
 
 endmodule

@@ -1,6 +1,7 @@
 // Random run of km_host_ctl and its table-bus master with the formal properties as concurrent
 // SVA: host and commit requests, owners answering in the vld cycle, later, at the last cycle or
-// never (+late_acks: also after the timeout), the clear after reset of random length, resets.
+// never (+late_acks: also after the timeout, with the timed-out request's tag, up to three
+// timeouts later), the clear after reset of random length, resets.
 `timescale 1ns / 1ps
 module tb_host_tbus_sva;
   import km_pkg::*;
@@ -8,7 +9,9 @@ module tb_host_tbus_sva;
 
   localparam int CYCLES = 200_000;
   localparam int WATCHDOG_CYCLES = CYCLES + 50_000;  // the last epoch may overrun CYCLES
-  localparam int LATE_MAX = 40;  // cycles past the timeout a late answer may come
+  localparam int LATE_MAX = 100;  // cycles past the timeout a late answer may come
+
+  typedef int tag_waits_t[TBUS_TAG_W];
 
   logic                clk = 1'b0;
   logic                rst_n;
@@ -49,11 +52,16 @@ module tb_host_tbus_sva;
   longint              timeouts = 0;
   longint              back_to_back = 0;
   longint              late_waiting = 0;
+  longint              late_collisions = 0;  // late answer OR-ed with the own one
+  longint              late_older = 0;  // two or three timeouts since their request
+  longint              late_past_limit = 0;  // late answers not sent: TBUS_TAG_W timeouts came
   longint              resets = 0;
   // owner of the request in flight: cycles left to its answer, -1 never
   int                  own_wait;
-  int                  late_wait;  // cycles to a late answer of a timed-out request, -1 none
+  km_tbus_tag_t        req_tag;  // tag of the last request
   bit                  cmt_busy;  // commit read taken, waiting for its done
+  // per tag bit: cycles to the late answer of the timed-out request with that tag, -1 none
+  tag_waits_t          late_wait;
 
   always #1 clk = ~clk;
 
@@ -92,6 +100,7 @@ module tb_host_tbus_sva;
       .tbus_open_i    (tbus_open_i),
       .ack_late       (ack_late),
       .late_answers   (late_acks),
+      .stale_answers  (1'b0),
       .start_i        (u_ctl.u_tbus.start_i),
       .we_i           (u_ctl.u_tbus.we_i),
       .tbl_i          (u_ctl.u_tbus.tbl_i),
@@ -106,13 +115,14 @@ module tb_host_tbus_sva;
       .host_all_tbus_o(host_all_tbus_o),
       .all_host_tbus_i(all_host_tbus_i),
       .state_q        (u_ctl.u_tbus.state_q),
-      .wait_cnt_q     (u_ctl.u_tbus.wait_cnt_q)
+      .wait_cnt_q     (u_ctl.u_tbus.wait_cnt_q),
+      .tag_q          (u_ctl.u_tbus.tag_q)
   );
 
   // Mostly table windows, so that most requests reach the bus; some registers and bad words.
   function automatic km_host_req_t random_req();
     km_host_req_t r;
-    km_win_e win;
+    km_win_e      win;
     r = km_host_req_t'({$urandom, $urandom});
     case ($urandom % 8)
       0: win = WIN_REGS;
@@ -135,49 +145,55 @@ module tb_host_tbus_sva;
       0: return 0;
       1: return TBUS_TIMEOUT;
       2: return -1;
-      3: return (late_acks && late_wait < 0) ? -2 : -1;
+      3: return late_acks ? -2 : -1;
       default: return 1 + $urandom % 3;
     endcase
   endfunction
 
   // Owners and requesters, driven between edges from what the last edge left.
   always @(negedge clk) begin
-    logic ack;
-    logic late;
+    logic         own;
+    km_tbus_tag_t late_tags;
     cycles++;
     epoch_cycles++;
-    ack  = 1'b0;
-    late = 1'b0;
+    own       = 1'b0;
+    late_tags = '0;
     if (!rst_n) begin
       req_vld_i <= 1'b0;
       cmt_tb_vld_i <= 1'b0;
       tbus_open_i <= 1'b0;
-      own_wait  = -1;
-      late_wait = -1;
-      cmt_busy  = 1'b0;
+      own_wait = -1;
+      for (int i = 0; i < TBUS_TAG_W; i++) late_wait[i] = -1;
+      req_tag  = '0;
+      cmt_busy = 1'b0;
     end else begin
       if (epoch_cycles >= open_at) tbus_open_i <= 1'b1;
-      if (host_all_tbus_o.vld) begin
+      if (host_all_tbus_o.vld != '0) begin
+        req_tag  = host_all_tbus_o.vld;
         own_wait = own_latency();
         if (own_wait == -2) begin  // answered after the timeout instead
-          own_wait  = -1;
-          late_wait = TBUS_TIMEOUT + 1 + $urandom % LATE_MAX;
+          own_wait = -1;
+          for (int i = 0; i < TBUS_TAG_W; i++) begin
+            if (req_tag[i]) late_wait[i] = TBUS_TIMEOUT + 1 + $urandom % LATE_MAX;
+          end
         end
       end
       if (own_wait == 0) begin
-        ack = 1'b1;
+        own = 1'b1;
         own_wait = -1;
       end else if (own_wait > 0) begin
         own_wait--;
       end
-      if (late_wait == 0) begin
-        late_wait = -1;
-        if (!ack) begin  // a collision with an own answer would be two acks on the OR-ed bus
-          ack  = 1'b1;
-          late = 1'b1;
+      // Late owners answer only within the design's limit: once the tag has come round, the
+      // answer would be taken as the current request's.
+      for (int i = 0; i < TBUS_TAG_W; i++) begin
+        if (late_wait[i] == 0) begin
+          late_wait[i] = -1;
+          if (u_fv.late_tags_q[i]) late_tags[i] = 1'b1;
+          else late_past_limit++;
+        end else if (late_wait[i] > 0) begin
+          late_wait[i]--;
         end
-      end else if (late_wait > 0) begin
-        late_wait--;
       end
       if (req_rdy_o) begin
         req_vld_i <= ($urandom % 100) < 40;
@@ -193,9 +209,10 @@ module tb_host_tbus_sva;
         cmt_tb_i     <= km_tb_rd_t'($urandom);
       end
     end
-    all_host_tbus_i.ack = ack;
-    all_host_tbus_i.rdata = ack ? $urandom : '0;
-    ack_late = late;
+    // answers OR-ed on the bus: a late one with the own one matches neither tag
+    all_host_tbus_i.ack = (own ? req_tag : '0) | late_tags;
+    all_host_tbus_i.rdata = (all_host_tbus_i.ack != '0) ? $urandom : '0;
+    ack_late = late_tags != '0;
     rsp_rdy_i <= ($urandom % 100) < 70;
     reg_err_i <= ($urandom % 8) == 0;
     reg_rdata_i <= $urandom;
@@ -205,12 +222,17 @@ module tb_host_tbus_sva;
   // the own answer in the vld cycle: the owner sees vld combinationally
   always @(posedge clk) begin
     if (rst_n) begin
-      if (host_all_tbus_o.vld) requests++;
+      if (host_all_tbus_o.vld != '0) requests++;
       if (u_fv.req_vld && u_fv.own_ack) acks_at_vld++;
       if (u_fv.answered && (u_fv.cur_age == u_fv.LAST_AGE)) acks_last++;
       if (u_fv.expired) timeouts++;
       if (u_fv.start_i && u_fv.idle_o && u_fv.taken_q) back_to_back++;
       if (u_fv.late_ack && u_fv.cur) late_waiting++;
+      if (u_fv.late_ack && ((u_fv.ack_tag & u_fv.own_tag) != '0)) late_collisions++;
+      if (u_fv.late_ack && ((u_fv.ack_tag & ~u_fv.own_tag
+          & ~{u_fv.tag_q[0], u_fv.tag_q[TBUS_TAG_W-1:1]}) != '0)) begin
+        late_older++;
+      end
     end
     if (cycles > WATCHDOG_CYCLES) begin
       $display("TEST FAILED: watchdog");
@@ -247,8 +269,11 @@ module tb_host_tbus_sva;
              requests, acks_at_vld, acks_last, timeouts);
     $display("starts right after a take %0d, late answers while a request waits %0d, resets %0d",
              back_to_back, late_waiting, resets);
+    $display("late answers OR-ed with the own one %0d, two or three timeouts back %0d",
+             late_collisions, late_older);
+    $display("late answers not sent past the tag's limit %0d", late_past_limit);
     if (acks_at_vld == 0 || acks_last == 0 || timeouts == 0 || back_to_back == 0 || resets == 0
-        || (late_acks && late_waiting == 0)) begin
+        || (late_acks && (late_waiting == 0 || late_collisions == 0 || late_older == 0))) begin
       $display("TEST FAILED: a cover point was not hit");
     end else begin
       $display("TEST PASSED");

@@ -104,7 +104,8 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
-`make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 5 min 16 s wall (5 min
-47 s on a busier machine), 13 tasks, 12 PASS and formal_host_tbus.prove_late FAIL as a listed known failure (a late table-bus
-answer taken as the next request's; known issues). `make synth` was not rerun on this RTL: the
-synthesis figures above come from the previous RTL (about 793,000 cells, bench).
+`make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load
+average 12 on 8 cores), 13 tasks, 12 PASS and formal_host_commit.prove UNKNOWN: its harness does
+not drive the commit's new `old_busy_i`, which also holds the end of the transition (known
+issues). `make synth` was not rerun on this RTL: the synthesis figures above come from the
+previous RTL (about 793,000 cells, bench).
