@@ -17,11 +17,6 @@ failures, not counted.
   the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
   after the reset (frames, counters, two commits) passes.
 
-* formal_host_commit.prove (``make formal``) ends UNKNOWN: ``a_transition_end`` fails in the
-  induction step since km_host_commit also waits for ``old_busy_i`` (schedulers holding
-  retired-bank entries) before it ends the transition, and the harness neither drives that input
-  nor has it in its reference. The proof passes on the commit before that input. Not in
-  ``dv/known_failures.txt``: only a FAIL may be listed there.
 * The tag repeats after four timeouts: a late answer is ignored only while fewer than four
   timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
   after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for

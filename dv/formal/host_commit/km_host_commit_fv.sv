@@ -15,6 +15,7 @@ module km_host_commit_fv
     input logic                           bank_we_i,
     input logic                           bank_wdata_i,
     input logic                           settle_busy_i,
+    input logic                           old_busy_i,     // a scheduler holds a retired-bank entry
     input km_bank_t                       bank_o,
     input logic                           shadow_locked_o,
     // commit state, for the induction lemmas
@@ -88,7 +89,8 @@ module km_host_commit_fv
       done_q     <= status_o.done;
       settle_q   <= settle_busy_i;
       checking_q <= status_o.checking;
-      end_ok_q   <= bank_o.transition && (age_q == AGE_SET) && over_q && !settle_busy_i;
+      end_ok_q   <= bank_o.transition && (age_q == AGE_SET) && over_q && !settle_busy_i &&
+                    !old_busy_i;
       if (hit) exp_end_q <= time_i.cc_start[TCMP_W-1:0] + tcmp_t'(regs_i.transition);
       over_q <= km_time_ge(time_i.ns, km_ns_t'(exp_end_q));
       cc_valid_q <= time_i.cc_valid;
@@ -166,5 +168,8 @@ module km_host_commit_fv
   c_settle_holds_end :  // time over, the buffer still settling
   cover property (@(posedge clk) rst_n && bank_o.transition && (age_q == AGE_SET) && over_q
       && settle_busy_i);
+  c_old_busy_holds_end :  // time over, settled, a scheduler still holding a retired-bank entry
+  cover property (@(posedge clk) rst_n && bank_o.transition && (age_q == AGE_SET) && over_q
+      && !settle_busy_i && old_busy_i);
 
 endmodule

@@ -15,7 +15,8 @@ module km_host_commit_fv_top
     input logic                  tb_done_i,
     input logic                  tb_timeout_i,
     input logic     [      31:0] tb_rdata_i,
-    input logic                  settle_busy_i
+    input logic                  settle_busy_i,
+    input logic                  old_busy_i
 );
 
   logic              tb_vld_o;
@@ -46,6 +47,7 @@ module km_host_commit_fv_top
       .tb_timeout_i   (tb_timeout_i),
       .tb_rdata_i     (tb_rdata_i),
       .settle_busy_i  (settle_busy_i),
+      .old_busy_i     (old_busy_i),
       .bank_o         (bank_o),
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),
@@ -60,6 +62,7 @@ module km_host_commit_fv_top
       .bank_we_i      (bank_we_i),
       .bank_wdata_i   (bank_wdata_i),
       .settle_busy_i  (settle_busy_i),
+      .old_busy_i     (old_busy_i),
       .bank_o         (bank_o),
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),

@@ -25,6 +25,7 @@ module tb_host_commit_sva;
   logic tb_timeout_i;
   logic [31:0] tb_rdata_i;
   logic settle_busy_i;
+  logic old_busy_i;
   km_bank_t bank_o;
   logic shadow_locked_o;
   km_commit_status_t status_o;
@@ -46,6 +47,7 @@ module tb_host_commit_sva;
   int answer_wait;  // cycles to the answer of the read in flight
   logic tb_take_q;  // the last edge took a read
   int settle_wait;  // cycles settle_busy stays high
+  int old_wait;  // cycles old_busy stays high
   int sync_wait;  // cycles sync_ok stays low
 
   always #1 clk = ~clk;
@@ -65,6 +67,7 @@ module tb_host_commit_sva;
       .tb_timeout_i   (tb_timeout_i),
       .tb_rdata_i     (tb_rdata_i),
       .settle_busy_i  (settle_busy_i),
+      .old_busy_i     (old_busy_i),
       .bank_o         (bank_o),
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),
@@ -79,6 +82,7 @@ module tb_host_commit_sva;
       .bank_we_i      (bank_we_i),
       .bank_wdata_i   (bank_wdata_i),
       .settle_busy_i  (settle_busy_i),
+      .old_busy_i     (old_busy_i),
       .bank_o         (bank_o),
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),
@@ -172,8 +176,10 @@ module tb_host_commit_sva;
       tb_rdy_i <= 1'b0;
       answer_wait = -1;
       settle_wait = 0;
+      old_wait    = 0;
       sync_wait   = 0;
       settle_busy_i  <= 1'b0;
+      old_busy_i     <= 1'b0;
       time_i.sync_ok <= 1'b1;
     end else begin
       // image reads: ready after a random wait, answer 1 .. 4 cycles after the take
@@ -191,6 +197,10 @@ module tb_host_commit_sva;
       if (bank_o.swap || ($urandom % 5000 == 0)) settle_wait = $urandom % 3000;
       settle_busy_i <= settle_wait > 0;
       if (settle_wait > 0) settle_wait--;
+      // a retired-bank TT entry still held by a scheduler, now and then past the settle
+      if (bank_o.swap && ($urandom % 4 == 0)) old_wait = $urandom % 4000;
+      old_busy_i <= old_wait > 0;
+      if (old_wait > 0) old_wait--;
       if ($urandom % 20000 == 0) sync_wait = $urandom % 2000;
       time_i.sync_ok <= sync_wait == 0;
       if (sync_wait > 0) sync_wait--;
@@ -217,7 +227,8 @@ module tb_host_commit_sva;
       if (bank_o.swap && u_fv.direct_q) direct_swaps++;
       if (u_fv.trans_fell) ends++;
       if (u_fv.plain_hit) plain_hits++;
-      if (bank_o.transition && u_fv.age_q == u_fv.AGE_SET && u_fv.over_q && settle_busy_i)
+      if (bank_o.transition && u_fv.age_q == u_fv.AGE_SET && u_fv.over_q &&
+          (settle_busy_i || old_busy_i))
         ends_held++;
       if (irq_o.commit_err || irq_o.commit_late) failures++;
     end

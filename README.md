@@ -106,7 +106,7 @@ in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) o
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
 `make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load
-average 12 on 8 cores), 13 tasks, 12 PASS and formal_host_commit.prove UNKNOWN: its harness does
-not drive the commit's new `old_busy_i`, which also holds the end of the transition (known
-issues). `make synth` was not rerun on this RTL: the synthesis figures above come from the
+average 12 on 8 cores), 13 tasks, 12 PASS and formal_host_commit.prove UNKNOWN, whose harness
+then did not drive the commit's new `old_busy_i`; with the harness driving it, host_commit prove and
+cover pass in 3 s each (`make formal_host_commit.prove formal_host_commit.cover`). `make synth` was not rerun on this RTL: the synthesis figures above come from the
 previous RTL (about 793,000 cells, bench).
