@@ -10,13 +10,6 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_reset_tt_rc: before its reset and before any commit, a 905-byte RC frame of VL 0x0D0B on
-  ch0 starts 5,239 ns into a cycle and is cut at 736 bytes (/E/, counted ``abort``) 170 ns
-  before a RESERVE dispatch at 6,000 ns; no bank of the case has a PREEMPT entry. The frame is
-  sent again whole. The case without its reset and commits (same seed) cuts the same frame, so
-  the abort does not need a commit: the same symptom as tb_commit_b, not diagnosed. Everything
-  after the reset (frames, counters, two commits) passes.
-
 * The tag repeats after four timeouts: a late answer is ignored only while fewer than four
   timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
   after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for
@@ -124,6 +117,10 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* tb_reset_tt_rc first failed on an RC frame cut before a RESERVE dispatch with no PREEMPT entry
+  (the end recorded one projection after the fit lay 1 ns past the RESERVE free-by time); it
+  passes since the scheduler cuts for a RESERVE guard only a frame that crossed a PREEMPT
+  guard (the same fix as tb_commit_b).
 * Table-bus request tag, reviewed after it was built (``design_review.rst``, Q1-Q6): the tag
   repeats after four timeouts, answers of two owners to one request carry one tag, a late answer
   in the cycle of the current one makes it time out, snooped copies of a table word and the
