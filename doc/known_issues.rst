@@ -10,10 +10,7 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* The tag repeats after four timeouts: a late answer is ignored only while fewer than four
-  timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
-  after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for
-  the clear after reset, which the request stage keeps the bus shut for.
+None on the last run of the listed tests; the last full run is in the README.
 
 Not built or not run
 --------------------
@@ -117,6 +114,10 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* The tag repeats after four timeouts: a late answer is ignored only while fewer than four
+  timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
+  after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for
+  the clear after reset, which the request stage keeps the bus shut for.
 * tb_reset_tt_rc first failed on an RC frame cut before a RESERVE dispatch with no PREEMPT entry
   (the end recorded one projection after the fit lay 1 ns past the RESERVE free-by time); it
   passes since the scheduler cuts for a RESERVE guard only a frame that crossed a PREEMPT
