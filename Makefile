@@ -6,8 +6,12 @@ BUILD := build
 VERILATOR ?= verilator
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TESTS :=
+# COVERAGE=1: test benches built with line and cover-property coverage (dv/scripts/vtest.sh),
+# each run writing build/<test>/coverage.dat for make coverage
+COVERAGE ?= 0
+export COVERAGE
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test coverage elab synth clean
 all: lint test elab
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
@@ -36,6 +40,12 @@ test:
 	@$(MAKE) --no-print-directory -k $(addprefix run_,$(filter $(TESTS_FIRST),$(TESTS))); true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter-out $(TESTS_FIRST),$(TESTS))); true
 	@dv/scripts/summary.sh $(BUILD) $(TESTS)
+
+# ---------------------------------------------------------------- coverage
+# after make COVERAGE=1 test: merges every test's build/<test>/coverage.dat, reports the RTL line
+# and branch figures and the cover points into build/coverage/summary.txt (doc/verification.rst)
+coverage:
+	dv/scripts/coverage.sh $(BUILD) $(TESTS)
 
 # ---------------------------------------------------------------- synth
 synth:

@@ -806,6 +806,46 @@ pcf_drop, unknown_vl, addr, mfs, tt_window, bag, integrity, redundant), every wr
 per channel the frames seen per class and aborted. tb_rx_vl hits every receive verdict except
 ``pcf`` (accepted PCF), which tb_sync_sc hits; no_buffer is not provoked on purpose.
 
+The SVA cover properties of the bound checkers (``rtl/**/km_*_chk.sv``) and of the formal
+harnesses run in Verilator (``dv/formal/*/km_*_fv.sv``) are cover points too. ``make coverage``
+reports every one of them, and the model's, hit or missed.
+
+Code coverage
+-------------
+
+``make COVERAGE=1 test`` builds every bench once with ``--coverage-line --coverage-user``
+(``dv/scripts/vtest.sh``); each run writes ``build/<test>/coverage.dat``. ``make coverage``
+(``dv/scripts/coverage.sh``) merges them with ``verilator_coverage`` into
+``build/coverage/merged.dat``, ``coverage.info`` (lcov) and ``annotated/`` (source with counts),
+and ``dv/scripts/coverage_report.py`` writes ``build/coverage/summary.txt``:
+
+===============  ==============================================================================
+figure           counts
+===============  ==============================================================================
+line             Verilator's line points in ``rtl/``: every statement block and every if, else
+                 and case arm written on its own line
+branch           every decision arm: the if, else-if, else and case arms among the line points,
+                 plus Verilator's branch points (both arms of an if without else or with its
+                 arms on one line, both arms of ``?:``)
+cover points     each SVA cover property (over all its instances and parameterizations), each
+                 receive and writer verdict of the plan above, and each class seen on transmit
+                 per channel (from the same runs' ``run.log``)
+===============  ==============================================================================
+
+* A point counts once per source location (file, line, column, kind): hit if any instance in
+  any test, bench or configuration hit it. The benches and models (``dv/``) are not
+  instrumented (``dv/coverage.vlt``). Toggle and expression coverage are not collected.
+* Exclusions: ``dv/coverage_waivers.txt``, a file pattern, a line range and a reason each, for
+  code that no tested configuration can reach; cover properties are never excluded. A waiver
+  that matches no point fails the target.
+* The target fails when a figure is below 90 % or a cover point is missed, unless that figure
+  (``coverage line``, ``coverage branch``) or point (its name as printed) is listed in
+  ``doc/known_issues.rst``; it fails when a test of ``make test`` has no result or, unless it is
+  in ``dv/known_failures.txt``, no ``coverage.dat`` (an assertion failure stops the simulator
+  before it writes one).
+* In coverage builds the run-once C++ (Verilator's slow files, among them the registration of
+  every coverage point in one function) is compiled at -O0, the rest at -O1 as in plain builds.
+
 Not yet covered
 ---------------
 

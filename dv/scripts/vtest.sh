@@ -1,25 +1,33 @@
 #!/bin/bash
 # Build one Verilator test bench and run it; writes build/<name>/result (PASS/FAIL + MEASURED lines).
 # usage: vtest.sh <name> <top> <verilator sources and flags...> [-- <run plusargs...>]
+# COVERAGE=1 builds with line and user (cover property) coverage and writes build/<name>/coverage.dat.
 set -u
 name=$1; top=$2; shift 2
 vargs=(); pargs=()
 while [ $# -gt 0 ] && [ "$1" != "--" ]; do vargs+=("$1"); shift; done
 [ $# -gt 0 ] && shift
 pargs=("$@")
+optargs=(-CFLAGS -O1); covargs=(); covrun=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  covargs=(--coverage-line --coverage-user dv/coverage.vlt)
+  # -O0 for the run-once code: the coverage points' registration is one very large function
+  optargs=(-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0)
+  covrun=(+verilator+coverage+file+build/$name/coverage.dat)
+fi
 out=build/$name
 obj=${VTEST_OBJ:-$out/obj}   # tests with identical sources share one build through VTEST_OBJ
-rm -rf "$out/result"; mkdir -p "$out" "$obj"
+rm -rf "$out/result" "$out/coverage.dat"; mkdir -p "$out" "$obj"
 t_start=$SECONDS
 exec 9>"$obj/.build.lock"
 flock 9  # one build at a time per object directory; the others wait and reuse it
-stamp="$top ${vargs[*]}"
+stamp="$top ${optargs[*]} ${covargs[*]} ${vargs[*]}"
 bin="$obj/V$top"
 if [ -x "$bin" ] && [ "$(cat "$obj/stamp" 2>/dev/null)" = "$stamp" ] &&
    [ -z "$(find rtl dv include -newer "$bin" -type f -not -path 'dv/tests/*' -not -name '*.py' -not -name '*.pyc' -not -name '*.mk' -not -name '*.rst' 2>/dev/null | head -n1)" ]; then
   echo "reusing $bin" > "$out/build.log"
 elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-     -O2 -j 2 -CFLAGS "-O1" --top-module "$top" -Mdir "$obj" "${vargs[@]}" \
+     -O2 -j 2 "${optargs[@]}" --top-module "$top" -Mdir "$obj" "${covargs[@]}" "${vargs[@]}" \
      -o "V$top" > "$out/build.log" 2>&1; then
   echo "FAIL build" > "$out/result"; rm -f "$obj/stamp"; tail -n 30 "$out/build.log"; exit 1
 else
@@ -33,7 +41,7 @@ rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail 
 [ "$rseed" -gt 0 ] 2>/dev/null || rseed=1
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
 /usr/bin/time -f "run cpu %U s user, %S s sys, %M kB" -o "$out/time.cpu" \
-  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
+  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${covrun[@]}" "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
 echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s wall; $(cat "$out/time.cpu" 2>/dev/null | tail -n1)" > "$out/time"
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then

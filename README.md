@@ -75,6 +75,12 @@ make lint test elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
+- `make COVERAGE=1 test coverage`: the same tests built once with Verilator line and
+  cover-property coverage, then `make coverage` merges every test's `build/<test>/coverage.dat`
+  and reports the RTL line and branch figures, the exclusions (`dv/coverage_waivers.txt`) and
+  every cover point hit or missed into `build/coverage/summary.txt`; it fails below 90 % or on a
+  missed point not listed in `doc/known_issues.rst` (counting rules: `doc/verification.rst`,
+  Code coverage). Not part of the CI command: see Coverage below.
 - `make formal`: SymbiYosys proofs of three control blocks (not part of the CI command).
 - `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
 
