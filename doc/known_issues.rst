@@ -48,9 +48,13 @@ failures, not counted.
 Not built or not run
 --------------------
 
-* CI targets that the requirements add once every unit runs at the top level: ``coverage``
-  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet. ``make
-  formal`` exists and is not part of the CI command.
+* CI target ``mutants`` (30 one-line faults) does not exist yet. ``make formal`` exists and
+  is not part of the CI command.
+* ``make coverage`` exists but is not part of the CI command: a coverage build of the benches
+  takes as long as a plain one, but an instrumented run takes 1.6-1.9 times the CPU time
+  (tb_be_loop 4.6 / 7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s,
+  plain / coverage), and the 2-core CI run is already over its 90 minutes without it (below).
+  It runs as ``make COVERAGE=1 test coverage``.
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).
@@ -69,6 +73,34 @@ Not built or not run
   were run again after the last ingress change and pass. The unit benches of units
   these changes did not touch (async FIFO, buffer manager, CRC, sync engine, TT scheduler) were
   not rerun.
+
+Coverage misses
+---------------
+
+From ``make COVERAGE=1 test coverage`` on this design (115 tests, one run; tb_flight_smoke run
+again alone after its first build was stopped): line 97.4 %, branch 96.6 %, both over the
+90 % target. Cover points missed (each name as ``make coverage`` prints it):
+
+* ``km_rc_shaper_chk.c_drop`` (an RC frame released as a drop) and
+  ``km_rc_shaper_chk.c_no_credit`` (every output slot of the shaper in use): no test provokes
+  them.
+* ``model.tx.bad_class``, ``model.tx.disabled``, ``model.tx.mfs``, ``model.tx.too_long``,
+  ``model.tx.no_chan``: writer verdicts of the plan that no test's host frames produce (the
+  model's refusals of a host frame for a VL of another class, with the block or VL disabled,
+  over the VL's MFS, over the maximum frame, or with an empty channel mask).
+* ``model.seen.ch2.pcf``: no flight test sends a PCF on channel 2.
+
+Largest uncovered areas (missed points; ``build/coverage/summary.txt`` lists 25 files):
+km_buf_txq.sv 11 (lines 102-108, 363, 594-609), km_phy_rx_mux.sv 9 (228-245, 319, 330),
+km_host_regs.sv 4 (364-375, 516), km_phy_xgmii_tx.sv 6 (136-141, 174), km_host_commit.sv 5
+(262-265, 339-341, 623), km_time_host_add.sv 5 (88-91), km_phy_byte_tx.sv 4 (155-201).
+
+Of the missed points 16 are if or case arms that end in ``return`` inside a function
+(km_buf_txq.sv 102-108, km_ing_win.sv 45-47, km_rc_shaper.sv 244-248, km_sync_cfg.sv 24-26,
+km_sync_rate.sv 28-29): Verilator 5.052 never counts such an arm, although the function runs
+millions of times (a ten-line module with the same function written both ways shows it). They
+stay counted as missed, not waived; one assignment per arm and a single ``return`` would make
+them measurable. Package functions (``km_pkg``, ``km_sch_pkg``, ...) carry no points at all.
 
 Not covered by a project test
 -----------------------------

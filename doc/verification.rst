@@ -843,6 +843,9 @@ cover points     each SVA cover property (over all its instances and parameteriz
   ``doc/known_issues.rst``; it fails when a test of ``make test`` has no result or, unless it is
   in ``dv/known_failures.txt``, no ``coverage.dat`` (an assertion failure stops the simulator
   before it writes one).
+* Verilator 5.052 never counts an if or case arm that ends in ``return`` inside a function,
+  and package functions carry no points; such arms stay in the figures as missed
+  (``doc/known_issues.rst``). Constant functions, run only at elaboration, are waived.
 * In coverage builds the run-once C++ (Verilator's slow files, among them the registration of
   every coverage point in one function) is compiled at -O0, the rest at -O1 as in plain builds.
 

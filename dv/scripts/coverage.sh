@@ -17,7 +17,7 @@ for t in "$@"; do
     # an assertion failure stops the simulator before it writes coverage.dat
     echo "no coverage data from $t: known failure ($r), listed in dv/known_failures.txt"
   else
-    echo "no coverage data from $t ($r)" >> "$out/missing.txt"
+    echo "no coverage data from $t ($r; was it run with make COVERAGE=1 test?)" >> "$out/missing.txt"
   fi
 done
 echo "coverage data from ${#dats[@]} of $# tests"

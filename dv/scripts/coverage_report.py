@@ -64,6 +64,17 @@ def waiver_of(waivers, fname, line):
     return None
 
 
+def line_ranges(lines):
+    """1 2 3 7 -> 1-3 7"""
+    out = []
+    for n in lines:
+        if out and n <= out[-1][1] + 2:
+            out[-1][1] = n
+        else:
+            out.append([n, n])
+    return " ".join(f"{a}-{b}" if a != b else str(a) for a, b in out)
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -132,12 +143,15 @@ def main():
     # largest uncovered areas, by file, so that tests can be aimed at them
     by_file = {}
     for key, count in counted.items():
-        total, miss = by_file.get(key[0], (0, 0))
-        by_file[key[0]] = (total + 1, miss + (count == 0))
-    print("files with the most missed line and branch points (missed / points):")
-    for fname, (total, miss) in sorted(by_file.items(), key=lambda x: -x[1][1])[:25]:
-        if miss:
-            print(f"  {fname}: {miss} / {total}")
+        entry = by_file.setdefault(key[0], {"points": 0, "missed": 0, "lines": set()})
+        entry["points"] += 1
+        if count == 0:
+            entry["missed"] += 1
+            entry["lines"].add(key[1])
+    print("files with the most missed line and branch points (missed of points; lines):")
+    for fname, e in sorted(by_file.items(), key=lambda x: -x[1]["missed"])[:25]:
+        if e["missed"]:
+            print(f"  {fname}: {e['missed']} of {e['points']}; lines {line_ranges(sorted(e['lines']))}")
 
     # RTL that carries no point: packages, modules of continuous assignments only, and code that
     # no bench elaborates (the synthesis-only macro wrappers); listed, not counted

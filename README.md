@@ -101,6 +101,31 @@ named) and `make synth`. Targets are the requirements' figures.
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %, failing on a late TT frame and counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (previous RTL, not rerun on this one; the time base's upper 56-bit add, since split) | ≥ 0 at 2 ns | `make synth` |
 
+### Coverage
+
+`make COVERAGE=1 test coverage` (115 tests, one run, bench and flight, unit and top-level;
+`build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
+
+| figure | measured | target |
+|---|---|---|
+| RTL line points | 97.4 % (1,566 of 1,607) | 90 % |
+| RTL branch points (decision arms) | 96.6 % (2,970 of 3,075) | 90 % |
+| SVA cover properties | 42 of 44 hit | all |
+| model cover points (receive and writer verdicts, classes seen per channel) | 33 of 39 hit | all |
+
+Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (197 points, assertion-only)
+and six constant functions in four files, run only at elaboration (14 points). Missed, all
+listed in `doc/known_issues.rst`: `km_rc_shaper_chk.c_drop`, `km_rc_shaper_chk.c_no_credit`,
+`model.tx.bad_class`, `model.tx.disabled`, `model.tx.mfs`, `model.tx.too_long`,
+`model.tx.no_chan`, `model.seen.ch2.pcf`; the largest uncovered areas are listed there too.
+
+Cost of the instrumentation, measured on the shared 8-core machine under load (plain /
+coverage): bench top-level build 203 / 179 s (1,088 s before the run-once C++ went to -O0),
+unit_tt_sched build 270 / 304 s; run CPU tb_be_loop 4.6 / 7.4 s, tb_commit_move_lead
+14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, peak memory 18 / 29 MB (top level). Runs take
+1.6-1.9 times as long, so `.ci/run` keeps `make lint test elab` (the 2-core CI is already over
+its 90 minutes); the whole `make COVERAGE=1 test` took 1 h 57 min with `JOBS=3` there.
+
 `.ci/run` (`make lint test elab`) on a clean clone of the final RTL with an empty HOME, on 6 of
 the 8 cores (`taskset -c 2-7`): 30 min 43 s, 116 tests: 108 passed, 4 failed, 3 known failures. Of the
 4, tb_tx_free_by_check (a commit code renumbered) and unit_ing_check_flight (its reset began low
