@@ -110,9 +110,10 @@ Not covered by a project test
   at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
   the suite.
 
-* The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched leaves the
-  MAC's two report inputs open (default 0), so only the top-level tests run it (tb_tx_ifg_dic,
-  tb_tx_tt_10g); no test reports a lane after the earlier launch time has passed.
+* The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched draws the
+  lane at random rather than from a deficit idle count, so the MAC's own choice is run only at
+  the top level (tb_tx_ifg_dic, tb_tx_tt_10g); a report after the earlier launch time with the
+  step still ahead occurs once in the unit seeds (seed 1).
 
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame

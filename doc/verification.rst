@@ -318,6 +318,10 @@ of the bench's upper projection; with the free-by guards and this bench they pas
 failure was not reproduced on the old design (not rerun there). A first run on the newest
 scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
 by the checker's fix (the fit judged against the guard it was computed from).
+Its MAC model reports each held /S/, a random half of the 10G ones on lane 4 (lane 0 after a
+rate change), which must start at dispatch + 0.2 ns within a cycle (25-34 a pass, within 1.0
+ns); its upper projection adds line times in whole ns, as line_free does (without, seeds 2 and
+3 failed on a 10G push 4-5 ns ahead of it after a chain of lower frames).
 
 Code 16 now takes LEAD below the rate's pipeline minimum (126, 240, 1,392 ns) or not below the
 cycle length, so the commit cases are back at the LEAD and COMMIT_LEAD they had before the

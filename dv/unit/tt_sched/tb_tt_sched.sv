@@ -158,9 +158,17 @@ module tb_tt_sched;
     bit              underrun;
     int              bytes_in;
     logic     [63:0] pcf_tc;  // transparent clock as the scheduler sent it
+    bit              lane4;  // held, 10G: the MAC model put its /S/ on lane 4
+    longint          report_ps;  // the scheduler samples the MAC's report of its /S/
+    longint          shift_lo_ps;  // its line start against dispatch, from the lane [T1]
+    longint          shift_hi_ps;
     function new(int id_i);
       id = id_i;
       pcf_tc = '0;
+      lane4 = 0;
+      report_ps = 0;
+      shift_lo_ps = 0;
+      shift_hi_ps = 0;
       rel_known = 0;
       started = 0;
       ended = 0;
@@ -257,6 +265,8 @@ module tb_tt_sched;
   km_beat_t                                       txm_beat;
   km_txmeta_t                                     txm_meta;
   logic                                           txm_abort;
+  logic                                           held_sop;
+  logic                                           sop_lane4;
   logic                                           paused;
   logic                                           done_vld;
   km_txdone_t                                     done;
@@ -300,6 +310,8 @@ module tb_tt_sched;
       .sch_txm_beat_o         (txm_beat),
       .sch_txm_meta_o         (txm_meta),
       .sch_txm_abort_o        (txm_abort),
+      .txm_sch_held_sop_i     (held_sop),
+      .txm_sch_sop_lane4_i    (sop_lane4),
       .txm_sch_paused_i       (paused),
       .txm_all_done_vld_i     (done_vld),
       .txm_all_done_i         (done),
@@ -396,7 +408,7 @@ module tb_tt_sched;
   tb_lstart lower_starts[$];
   line_proj proj;  // earliest line_free the scheduler may have projected
   line_proj proj_hi;  // latest
-  line_proj proj_up;  // latest, with the 48 ns and the rounding of the scheduler
+  line_proj proj_up;  // latest: the 48 ns, the scheduler's rounding, line times in whole ns
   line_proj proj_ns;  // as proj_up, each term rounded up to the ns of line_free: PCF launches
   tb_frame last_tt_push;
   longint fill_t[$];  // recent (time, fill) seen by the scheduler
@@ -420,6 +432,8 @@ module tb_tt_sched;
   tb_tx done_q[$];
   bit mac_stall_last = 0;
   bit abort_last = 0;
+  bit sop_report = 0;  // a held /S/ formed this cycle: reported the next
+  bit sop_report_lane4 = 0;
 
   // PHY model
   phy_byte_t phy_q[NUM_ADAPTER][$];
@@ -448,6 +462,11 @@ module tb_tt_sched;
   // scenario coverage over the whole run
   int cov_held_on_time[NUM_RATE];
   longint max_start_err_ps[NUM_RATE];
+  int cov_lane0_on_time = 0;  // 10G held frames on time, /S/ on lane 0
+  int cov_lane4_on_time = 0;  // likewise on lane 4, reported before the earlier launch time
+  int cov_lane4_late_report = 0;  // lane 4 reported after the earlier launch time
+  int cov_lane4_step_at_report = 0;  // of those, stepped at the report rather than before it
+  longint max_lane4_err_ps = 0;  // lane 4: start against dispatch + 0.2 ns
   int cov_pcf = 0;
   int cov_pcf_wait = 0;  // PCFs that waited for a lower frame on the line
   int cov_pcf_proj = 0;  // late PCFs whose earliest projected launch is past the real line end
@@ -1023,7 +1042,7 @@ module tb_tt_sched;
     s = lmax(lmax(proj_hi.free_ps, fifo_term(r, 1)), f.disp_ps);
     proj_hi.free_ps = proj_hi.free_after(s, r, len);
     s = lmax(start_up(r), f.disp_ps);
-    proj_up.free_ps = s + dur_hi_ps(r, len);
+    proj_up.free_ps = s + ceil_ns(dur_hi_ps(r, len));  // line_free is kept in ns
     s = f.is_pcf ? f.launch_hi_ps : lmax(start_ns_up(r), f.disp_ps);
     proj_ns.free_ps = s + ceil_ns(dur_hi_ps(r, len));
     f.proj_up_ps = s;  // the latest start the scheduler may have projected at this push
@@ -1236,7 +1255,7 @@ module tb_tt_sched;
            });
         proj.free_ps = ls.proj_free_ps;
         proj_hi.free_ps = proj_hi.free_after(lmax(proj_hi.free_ps, fifo_term(r, 1)), r, f.len);
-        proj_up.free_ps = start_up(r) + dur_hi_ps(r, f.len);
+        proj_up.free_ps = start_up(r) + ceil_ns(dur_hi_ps(r, f.len));  // line_free in ns
         proj_ns.free_ps = start_ns_up(r) + ceil_ns(dur_hi_ps(r, f.len));
         proj_owner = ls;
         last_start_ps = t;
@@ -1428,6 +1447,26 @@ module tb_tt_sched;
     tr($sformatf("PCF for %s", t_str(f.disp_ps)));
   endtask
 
+  // The PRE chunk of a held frame forms at its sop; the registered report reaches the scheduler
+  // the cycle after. Its line start against dispatch follows from the lane: a lane-4 /S/ leaves
+  // 3.2 ns after the word's edge and its step is 3 ns earlier, less what the report missed.
+  task automatic lane_report(tb_tx tx);
+    int a = int'(tx.rate);
+    longint comp_ps = longint'(launch_comp_ns(a)) * 1000;
+    longint launch_lo = tx.f.is_pcf ? lmax(tx.f.launch_lo_ps, tx.f.disp_ps) : tx.f.disp_ps;
+    longint launch_hi = tx.f.is_pcf ? lmax(tx.f.launch_hi_ps, tx.f.disp_ps) : tx.f.disp_ps;
+    sop_report = 1;
+    sop_report_lane4 = tx.lane4;
+    tx.report_ps = now_ps + CYCLE_PS;
+    if (!tx.lane4) return;
+    tx.shift_lo_ps = LANE4_SOP_PS - LANE4_STEP_PS +
+        lane4_missed_ps(tx.report_ps, launch_hi - comp_ps - LANE4_STEP_PS);
+    tx.shift_hi_ps = LANE4_SOP_PS - LANE4_STEP_PS +
+        lane4_missed_ps(tx.report_ps, launch_lo - comp_ps - LANE4_STEP_PS);
+    if (tx.shift_hi_ps > LANE4_SOP_PS - LANE4_STEP_PS) cov_lane4_late_report++;
+    tr($sformatf("lane-4 /S/ for %s, reported at %s", t_str(tx.f.disp_ps), t_str(tx.report_ps)));
+  endtask
+
   task automatic mac_accept(km_beat_t b, km_txmeta_t m);
     tb_tx tx;
     int   n;
@@ -1485,6 +1524,10 @@ module tb_tt_sched;
       if (int'(m.rate) != mac_tag) cov_rate_change++;
       tx.rate = m.rate;
       tx.held = m.hold;
+      // /S/ lane at 10G: 0 or 4 as the deficit idle count leaves it, drawn here; lane 0 after a
+      // rate change (units/mac.rst)
+      tx.lane4 = tx.held && m.rate == KM_RATE_10G && mac_tag == int'(KM_RATE_10G) &&
+          ($urandom % 2 == 1);
       mac_tag = int'(m.rate);
       txs[tx.id] = tx;
       mac_cur = tx;
@@ -1492,6 +1535,7 @@ module tb_tt_sched;
       if (tx.held) begin
         held_push_q[mac_tag].push_back(tx.id);
         held_pushed[mac_tag]++;
+        lane_report(tx);
       end
       mb_push(tx.id, K_FIRST, mac_tag, 0);
       for (int i = 1; i < PREAMBLE_BYTES; i++) mb_push(tx.id, K_DATA, mac_tag, i);
@@ -1558,6 +1602,8 @@ module tb_tt_sched;
   endtask
 
   task automatic mac_step();
+    sop_report = 0;
+    sop_report_lane4 = 0;
     if (txm_abort) mac_abort();
     abort_last = txm_abort;
     if (txm_vld && !txm_wait) mac_first(txm_beat, txm_meta);
@@ -1571,6 +1617,8 @@ module tb_tt_sched;
       txm_beat_held = txm_beat;
       txm_meta_held = txm_meta;
     end
+    held_sop  <= sop_report;
+    sop_lane4 <= sop_report_lane4;
     mac_push();
     done_vld <= 1'b0;
     if (done_q.size() > 0) begin
@@ -1603,12 +1651,14 @@ module tb_tt_sched;
 
   // ---------------------------------------------------------------- PHY model
   task automatic launch_pair(tb_tx tx, longint st, int a);
-    longint want = tx.f.disp_ps - longint'(launch_comp_ns(a)) * 1000;
+    longint want = tx.f.disp_ps - longint'(launch_comp_ns(a)) * 1000 -
+        (tx.lane4 ? LANE4_STEP_PS : 0);
     tx.rel_known = 1;
     tx.step_ps = st;
     tx.rel_ps = st + longint'(launch_comp_ns(a)) * 1000;
     if (st < want - TOL_PS)
       fail({
+           pick(tx.lane4, "lane-4 ", ""),
            $sformatf("launch step of %s for %s ", kind_of(tx.f), t_str(tx.f.disp_ps)),
            $sformatf("at %s, %0d ns early [T1]", t_str(st), (want - st) / 1000)
            });
@@ -1641,12 +1691,16 @@ module tb_tt_sched;
     end
   endtask
 
-  // the wait from the slot's dispatch time to the line start is added to its transparent clock
+  // the wait from the slot's dispatch time to the line start is added to its transparent clock;
+  // a lane-4 start is later than the launch by what its lane leaves (lane_report)
   task automatic pcf_tc_check(tb_tx tx, longint ts);
     longint wait_ps = lmax(ts - tx.f.disp_ps, 0);
+    longint wait_lo_ps = lmax(ts - tx.shift_hi_ps - tx.f.disp_ps, 0);
+    longint wait_hi_ps = lmax(ts - tx.shift_lo_ps - tx.f.disp_ps, 0);
     longint added = longint'(tx.pcf_tc - tx.f.fields.tc);  // ns x 2^16, modulo 2^64
     longint added_ps = (added * 1000) >>> 16;
-    longint err = (added_ps > wait_ps) ? added_ps - wait_ps : wait_ps - added_ps;
+    longint err = (added_ps > wait_hi_ps) ? added_ps - wait_hi_ps :
+        (added_ps < wait_lo_ps) ? wait_lo_ps - added_ps : 0;
     if (err > max_pcf_tc_err_ps) max_pcf_tc_err_ps = err;
     if (err > PCF_TC_TOL_PS)
       fail({
@@ -1662,8 +1716,8 @@ module tb_tt_sched;
   task automatic pcf_late_check(tb_tx tx, tb_tx pred, longint ts, longint free_at, int a);
     tb_frame f = tx.f;
     longint  d = f.disp_ps;
-    longint  lo = lmax(f.launch_lo_ps, free_at);
-    longint  hi = f.launch_hi_ps;
+    longint  lo = lmax(f.launch_lo_ps + tx.shift_lo_ps, free_at);
+    longint  hi = f.launch_hi_ps + tx.shift_hi_ps;
     if (ts - lmax(d, free_at) > max_pcf_wait_ps[a]) max_pcf_wait_ps[a] = ts - lmax(d, free_at);
     if (hi - ts < min_pcf_slack_ps[a]) min_pcf_slack_ps[a] = hi - ts;
     if (ts - f.launch_lo_ps < min_pcf_lo_slack_ps[a]) min_pcf_lo_slack_ps[a] = ts - f.launch_lo_ps;
@@ -1718,19 +1772,32 @@ module tb_tt_sched;
     last_held_d[a] = d;
     if (!tm.sync_ok) cov_nosync_launch++;
     if (!f.is_pcf) late_expect(f, ts, a);
-    if (ts < d - TOL_PS) begin
-      fail($sformatf("%s for %s started %0d ns early", kind_of(f), t_str(d), (d - ts) / 1000));
-    end else if (ts <= d + TOL_PS) begin
-      longint err = (ts > d) ? ts - d : d - ts;
+    if (tx.shift_hi_ps > LANE4_SOP_PS - LANE4_STEP_PS && tx.rel_known && tx.step_ps >= tx.report_ps)
+      cov_lane4_step_at_report++;
+    if (ts < d + tx.shift_lo_ps - TOL_PS) begin
+      fail({
+           pick(tx.lane4, "lane-4 ", ""),
+           $sformatf("%s for %s started %0d ps early", kind_of(f), t_str(d), d + tx.shift_lo_ps - ts)
+           });
+    end else if (ts <= d + tx.shift_hi_ps + TOL_PS) begin
+      // distance from the window the lane allows
+      longint err = (ts > d + tx.shift_hi_ps) ? ts - d - tx.shift_hi_ps :
+          (ts < d + tx.shift_lo_ps) ? d + tx.shift_lo_ps - ts : 0;
       cov_held_on_time[a]++;
-      if (err > max_start_err_ps[a]) max_start_err_ps[a] = err;
+      if (tx.lane4 && tx.shift_hi_ps == LANE4_SOP_PS - LANE4_STEP_PS) begin
+        cov_lane4_on_time++;
+        if (err > max_lane4_err_ps) max_lane4_err_ps = err;
+      end else if (!tx.lane4) begin
+        if (a == int'(KM_RATE_10G)) cov_lane0_on_time++;
+        if (err > max_start_err_ps[a]) max_start_err_ps[a] = err;
+      end
       if (!f.is_pcf && f.mode == KM_TTM_PREEMPT) cov_preempt_on_time++;
       if (!f.is_pcf && f.mode == KM_TTM_PREEMPT && pred != null && pred.aborted)
         cov_after_abort[a]++;
     end else if (f.is_pcf) begin
       pcf_late_check(tx, pred, ts, free_at, a);
     end else begin
-      string what = pick(f.is_pcf, "PCF", $sformatf("%s TT", f.mode.name()));
+      string what = {pick(tx.lane4, "lane-4 ", ""), $sformatf("%s TT", f.mode.name())};
       string step = tx.rel_known ? t_str(tx.step_ps) : "none";
       string ref_id = "";
       if (pred != null)
@@ -1743,10 +1810,11 @@ module tb_tt_sched;
                 f.mode == KM_TTM_PREEMPT, "T8", "T2"
             )
         );
-      if (free_at <= d + TOL_PS)
+      if (free_at <= d + tx.shift_hi_ps + TOL_PS)
         fail({
-             $sformatf("%s for %s started %0d ns late", what, t_str(d), (ts - d) / 1000),
-             $sformatf(" with the line free (pushed %s, step %s)", t_str(f.push_ps), step)
+             $sformatf("%s for %s started %0d ps late", what, t_str(d), ts - d),
+             $sformatf(" with the line free (pushed %s, step %s)", t_str(f.push_ps), step),
+             pick(tx.lane4, {", reported ", t_str(tx.report_ps)}, "")
              });
       else if (pred.held) begin
         if (!f.is_pcf) cov_late++;
@@ -1808,6 +1876,7 @@ module tb_tt_sched;
       if (e.kind == K_FIRST && tx.held) begin
         if (!tx.rel_known) break;
         if (tx.rel_ps > tav) tav = tx.rel_ps;
+        if (tx.lane4) tav += LANE4_SOP_PS;  // lanes 0-3 of the released word are idle
       end
       if (in_frame[a] && tav > cursor[a] && !tx.underrun) begin
         tx.underrun = 1;
@@ -2116,6 +2185,8 @@ module tb_tt_sched;
     slot_vld <= 1'b0;
     slot <= '0;
     txm_rdy <= 1'b0;
+    held_sop <= 1'b0;
+    sop_lane4 <= 1'b0;
     paused <= 1'b0;
     done_vld <= 1'b0;
     done <= '0;
@@ -2161,6 +2232,8 @@ module tb_tt_sched;
     pcf_ident = null;
     done_q.delete();
     abort_last = 0;
+    sop_report = 0;
+    sop_report_lane4 = 0;
     for (int a = 0; a < NUM_ADAPTER; a++) begin
       mb_cnt[a] = 0;
       phy_q[a].delete();
@@ -2790,6 +2863,8 @@ module tb_tt_sched;
     for (int r = 0; r < NUM_RATE; r++)
     if (cov_held_on_time[r] == 0)
       fail($sformatf("no held frame on time at %s", rate_name(km_rate_e'(r))));
+    if (cov_lane0_on_time == 0) fail("not exercised: 10G held frame on time, /S/ on lane 0");
+    if (cov_lane4_on_time == 0) fail("not exercised: 10G held frame on time, /S/ on lane 4");
     if (cov_pcf == 0) fail("not exercised: PCF frames");
     if (cov_cs == 0) fail("not exercised: CS slot at the line-free time");
     if (cov_pcf_wait == 0) fail("not exercised: PCF waiting for a lower frame on the line");
@@ -2830,6 +2905,12 @@ module tb_tt_sched;
         cov_pushes_checked, cov_before_held, cov_armed_starts, cov_armed_waits, cov_stall_checked);
     $display("lower frame decided while armed: latest end + IFG %0d ns from the boundary",
              armed_end_ps / 1000);
+    $display(
+        "10G held frames on time: lane 0 %0d, lane 4 %0d; lane 4 reported late %0d (step after the report %0d)",
+        cov_lane0_on_time, cov_lane4_on_time, cov_lane4_late_report, cov_lane4_step_at_report);
+    $display(
+        "MEASURED run_unit_tt_sched held start error 10G lane 4 = %0d ps from dispatch + 200 ps (target 2000 ps)",
+        max_lane4_err_ps);
     for (int r = 0; r < NUM_RATE; r++) begin
       $display(
           "held frames on time at %s: %0d, PREEMPT on time after abort %0d, push lead to %0d ns",

@@ -1,5 +1,6 @@
 // Reference model for the km_tt_sched unit bench: line timing per rate, the projection of the
-// specification [T2], due, cut and abort-tail figures, dispatch entries, PCF layout, Gray count.
+// specification [T2], due, cut and abort-tail figures, lane-4 launch, dispatch entries, PCF
+// layout, Gray count.
 package tt_sched_ref_pkg;
   import km_pkg::*;
 
@@ -48,6 +49,18 @@ package tt_sched_ref_pkg;
       KM_RATE_1G: return 64000;
       default: return 640000;
     endcase
+  endfunction
+
+  // /S/ on lane 4 (10G) leaves 4 byte times after its word's edge; the MAC reports it and the
+  // launch steps 3 ns earlier, if the report comes before that earlier time, else at the report
+  // (units/sched.rst, launch). Line start of such a frame against dispatch: 0.2 ns plus the
+  // part of the 3 ns the report came too late for.
+  localparam longint LANE4_SOP_PS = 4 * 800;
+  localparam longint LANE4_STEP_PS = 3000;
+
+  function automatic longint lane4_missed_ps(longint report_ps, longint early_step_ps);
+    longint late = report_ps - early_step_ps;
+    return late < 0 ? 0 : late > LANE4_STEP_PS ? LANE4_STEP_PS : late;
   endfunction
 
   // a held head is due once projected start + margin >= dispatch (one word time + 40 ns)
