@@ -145,6 +145,10 @@ Not covered by a project test
 Weaknesses
 ----------
 
+* unit_tt_sched on seeds outside the suite (12-41, run once by hand): seed 18 fails on a PCF at
+  1 Gbit/s starting before its earliest projected launch, seed 32 on the scheduler idle at
+  100 Mbit/s with a fitting queue head. Not diagnosed; a failing seed is a bug until shown
+  otherwise. The suite's seeds (unit_tt_sched and _s1 to _s11) pass.
 * The tag repeats after four timeouts: a late answer is ignored only while fewer than four
   timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
   after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for

@@ -42,12 +42,8 @@ module km_tt_sched
     output km_txmeta_t                                     sch_txm_meta_o,
     output logic                                           sch_txm_abort_o,
     input  logic                                           txm_sch_paused_i,
-    // a held frame's /S/ formed in the MAC, and on lane 4; a bench without a MAC model leaves
-    // them open, and every held frame steps at its lane-0 time
-    // verilog_format: off  // default values: the port alignment does not take them
-    input  logic                                           txm_sch_held_sop_i = 1'b0,
-    input  logic                                           txm_sch_sop_lane4_i = 1'b0,
-    // verilog_format: on
+    input  logic                                           txm_sch_held_sop_i,  // held /S/ formed
+    input  logic                                           txm_sch_sop_lane4_i,  // ... on lane 4
     input  logic                                           txm_all_done_vld_i,
     /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
