@@ -1,4 +1,4 @@
-# Kintamani-MAC: lint, test, elab, synth. Each test fragment in dv/ adds its name to TESTS and a
+# Kintamani-MAC: lint, test, elab, synth, pnr. Each test fragment in dv/ adds its name to TESTS and a
 # rule run_<name> that writes build/<name>/result (PASS or FAIL on its first line).
 SHELL := /bin/bash
 CONFIGS := bench flight
@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TESTS :=
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test elab synth pnr clean
 all: lint test elab
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
@@ -37,9 +37,16 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter-out $(TESTS_FIRST),$(TESTS))); true
 	@dv/scripts/summary.sh $(BUILD) $(TESTS)
 
-# ---------------------------------------------------------------- synth
+# ---------------------------------------------------------------- synth, pnr
+# synth: the flight configuration by default (CFG=bench for the other); pnr: one unit of the
+# bench configuration, UNIT=<module>. Neither is part of CI.
+CFG ?= flight
 synth:
-	syn/synth.sh bench $(BUILD)/synth_bench
+	syn/synth.sh $(CFG) $(BUILD)/synth_$(CFG)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
+	syn/pnr.sh $(UNIT) $(BUILD)/pnr_$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,12 +1,16 @@
-# OpenROAD flow settings for Kintamani-MAC on ASAP7 (KM_CFG and KM_FILES come from syn/synth.sh).
+# OpenROAD flow settings for Kintamani-MAC on ASAP7: the whole top (syn/synth.sh) or one unit
+# (syn/pnr.sh, KM_UNIT). KM_CFG, KM_FILES and KM_ROOT come from those scripts.
 export PLATFORM = asap7
-export DESIGN_NAME = km_top
-export DESIGN_NICKNAME = km_$(KM_CFG)
+KM_UNIT ?= km_top
+export DESIGN_NAME = $(KM_UNIT)
+export DESIGN_NICKNAME = $(if $(filter km_top,$(KM_UNIT)),km_$(KM_CFG),$(KM_UNIT)_$(KM_CFG))
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export VERILOG_FILES = $(KM_FILES)
 export VERILOG_DEFINES = -D KM_ASAP7_MACROS
 export SDC_FILE = $(KM_ROOT)/syn/constraints.sdc
+# the flow reads ABC's target from the SDC's first -period, which here is a variable
+export ABC_CLOCK_PERIOD_IN_PS = 2000
 
 KM_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 fakeram_32x46 fakeram_64x20 \

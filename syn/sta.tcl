@@ -1,15 +1,103 @@
-# Post-synthesis timing of the synthesized netlist at the slow corner (no wire parasitics).
-foreach lib $::env(KM_LIBS) { read_liberty $lib }
+# Timing of a synthesized (KM_ODB) or routed (KM_ODB with KM_SPEF) netlist at the slow (WC) and fast
+# (BC) corners: setup, hold, recovery and removal; writes a summary to KM_REPORT.
+define_corners WC BC
+foreach lib $::env(KM_WC_LIBS) { read_liberty -corner WC $lib }
+foreach lib $::env(KM_BC_LIBS) { read_liberty -corner BC $lib }
 read_db $::env(KM_ODB)
 read_sdc $::env(KM_SDC)
-# The reset tree is unbuffered until placement, so recovery/removal to the asynchronous set and
-# reset pins is timed in the layout flow; here only data pins are timed.
-foreach pin {SETN RESETN} {
-  set pins [get_pins -quiet -hierarchical */$pin]
-  if {[llength $pins]} { set_false_path -to $pins }
+set routed [expr {[info exists ::env(KM_SPEF)] && $::env(KM_SPEF) ne ""}]
+if {$routed} {
+  foreach corner {WC BC} { read_spef -corner $corner $::env(KM_SPEF) }
+  set_propagated_clock [all_clocks]
 }
-report_checks -path_delay max -group_path_count 20 -format end
-report_checks -path_delay max -group_path_count 3 -fields {slew cap fanout} -digits 1
-report_tns
-report_wns
-report_worst_slack -max
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set std_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {![$master isFiller] && [$master getType] ne "CORE_WELLTAP"} {
+    incr cells
+    set std_area [expr {$std_area + $area}]
+  }
+}
+
+set out [open $::env(KM_REPORT) w]
+puts $out "design $::env(KM_DESIGN): [expr {$routed ? "routed, extracted parasitics" : "synthesized, no wires"}]"
+puts $out [format "cells %d (standard, no fill or taps), macros %d" $cells $macros]
+puts $out [format "area um2: standard cells %.1f, macros %.1f, total %.1f" $std_area $macro_area \
+  [expr {$std_area + $macro_area}]]
+if {$routed} {
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+  puts $out [format "core area um2 %.1f, utilisation %.1f %%" $core_area \
+    [expr {100.0 * ($std_area + $macro_area) / $core_area}]]
+}
+
+# worst slack of the paths that end at a clock, or of every path when clk is empty
+proc worst {delay corner clk} {
+  set args [list -path_delay $delay -scenes $corner -group_path_count 1]
+  if {$clk ne ""} { lappend args -to [get_clocks $clk] }
+  set slack ""
+  foreach path [find_timing_paths {*}$args] {
+    set s [get_property $path slack]
+    if {$slack eq "" || $s < $slack} { set slack $s }
+  }
+  return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
+}
+
+puts $out "\nworst slack ps (setup and recovery: max; hold and removal: min)"
+puts $out [format "%-18s %10s %10s %10s %10s" clock "WC setup" "WC hold" "BC setup" "BC hold"]
+set clock_names {}
+foreach clk [all_clocks] { lappend clock_names [get_name $clk] }
+foreach clk [concat [lsort $clock_names] [list ""]] {
+  set row {}
+  foreach corner {WC BC} {
+    foreach delay {max min} { lappend row [worst $delay $corner $clk] }
+  }
+  puts $out [format "%-18s %10s %10s %10s %10s" [expr {$clk eq "" ? "all" : $clk}] {*}$row]
+}
+
+puts $out "\nten worst paths per check and corner: slack, start, end"
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    puts $out "$corner [expr {$delay eq "max" ? "setup, recovery" : "hold, removal"}]:"
+    set rows {}
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 10 \
+                    -endpoint_path_count 1 -sort_by_slack] {
+      lappend rows [list [get_property $path slack] \
+        [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    }
+    foreach row [lrange [lsort -real -index 0 $rows] 0 9] {
+      puts $out [format "  %8.1f  %s -> %s" {*}$row]
+    }
+  }
+}
+
+if {$routed} {
+  # signal nets with two or more pins and no wire are unrouted
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net getSigType] ne "SIGNAL"} { continue }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+    if {[$net getWire] eq "NULL"} { incr unrouted }
+  }
+  puts $out "\nunrouted signal nets: $unrouted"
+}
+close $out
+
+# full reports for the log
+foreach corner {WC BC} {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 3 -fields {slew cap fanout} \
+      -digits 1
+  }
+}
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
