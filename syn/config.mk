@@ -27,3 +27,6 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.5
+# layout: repair past zero so that detailed-route parasitics do not undo it
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 15

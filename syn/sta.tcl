@@ -29,8 +29,17 @@ foreach inst [$block getInsts] {
   }
 }
 
+if {!$routed} {
+  # Synthesis leaves high-fanout nets (the resets above all) unbuffered; buffer them as the layout
+  # flow would, without wires, so that recovery and removal see a real tree. Counted above.
+  source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
+  set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+  repair_design -pre_placement
+}
+
 set out [open $::env(KM_REPORT) w]
-puts $out "design $::env(KM_DESIGN): [expr {$routed ? "routed, extracted parasitics" : "synthesized, no wires"}]"
+puts $out "design $::env(KM_DESIGN): [expr {$routed ? "routed, extracted parasitics, propagated clocks" :
+  "synthesized, high-fanout nets buffered before placement, no wires, ideal clocks"}]"
 puts $out [format "cells %d (standard, no fill or taps), macros %d" $cells $macros]
 puts $out [format "area um2: standard cells %.1f, macros %.1f, total %.1f" $std_area $macro_area \
   [expr {$std_area + $macro_area}]]

@@ -76,7 +76,12 @@ make lint test elab
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: SymbiYosys proofs of three control blocks (not part of the CI command).
-- `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
+- `make synth`: the flight configuration (`CFG=bench` for the other) through the OpenROAD flow's
+  synthesis on ASAP7, then OpenSTA at the slow (WC) and fast (BC) corners, setup, hold,
+  recovery and removal; summary in `build/synth_<cfg>/report.txt` (not part of CI).
+- `make pnr UNIT=<module>`: one unit of the bench configuration through the OpenROAD flow to a
+  routed layout, timed at both corners with extracted parasitics; summary in
+  `build/pnr_<module>/report.txt` (not part of CI).
 
 ## Measured results
 
@@ -93,7 +98,8 @@ named) and `make synth`. Targets are the requirements' figures.
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.0–93.3 %, failing on a late TT frame and counters (known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
-| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (previous RTL, not rerun on this one; the time base's upper 56-bit add, since split) | ≥ 0 at 2 ns | `make synth` |
+| flight synthesis: standard cells, macros, cell area (LEF footprints) | 761,746 cells, 757 macros; 105,754 µm² standard cells + 298,870 µm² macros | – | `make synth` |
+| worst slack, flight, after synthesis (high-fanout nets buffered, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +166.7 / +39.6 / +1,105.8 / −17.6 ps (the hold figure: flop to a fakeram write-data pin before any hold repair, see known issues) | ≥ 0 | `make synth` |
 
 `.ci/run` (`make lint test elab`) on a clean clone of the final RTL with an empty HOME, on 6 of
 the 8 cores (`taskset -c 2-7`): 30 min 43 s, 116 tests: 108 passed, 4 failed, 3 known failures. Of the
@@ -102,7 +108,8 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
-`make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
-prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
-two blocks' tasks and the synthesis figures above come from the previous RTL (about 793,000
-cells, bench).
+`make formal` was not rerun on this RTL: the sch_held prove_rest and cover tasks pass and
+prove_order was stopped undecided (known issues); the other two blocks' tasks come from the
+previous RTL. The synthesis figures come from one `make synth` run of the flight configuration
+on this RTL: the flow's synthesis took 40 min 23 s with a peak of 4.2 GB, the timing run 15 min
+55 s with 4.5 GB; the bench configuration (`CFG=bench`) was not synthesized this time.
