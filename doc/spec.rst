@@ -110,6 +110,17 @@ clocks (``km_sync_gray``), transmit flush requests into PHY clocks (``km_rst_syn
 underrun events, flush levels and PHY clock toggles into clk_core (``km_sync_2ff``),
 ``irq_o`` into clk_wb (``km_sync_2ff``). Nothing else crosses.
 
+Timing constraints of the crossings (``syn/constraints.sdc``; reset recovery and removal are
+timed everywhere else):
+
+* into a ``km_sync_2ff`` first flop (Gray pointers, launch and skip counts, levels, toggles): max
+  delay of the smaller of the two periods, clock latency left out, no hold check; a Gray bus
+  then skews by at most one step;
+* async FIFO word, ``mem_q`` to the read register: the same; the word is read only after its
+  write pointer has crossed;
+* ``rst_n`` and flush requests into a ``km_rst_sync``: false path; the synchronizer's two flops
+  retime the release.
+
 Frame formats
 -------------
 

@@ -83,6 +83,38 @@ make lint test elab
   routed layout, timed at both corners with extracted parasitics; summary in
   `build/pnr_<module>/report.txt` (not part of CI).
 
+## Place and route
+
+`make pnr UNIT=<module>` lays out one unit of the bench configuration (the whole bench top is
+far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` and
+`syn/constraints.sdc` serve every unit (clocks from the unit's clock ports; chip ports with
+20 % of the cycle outside, unit-to-unit ports with 30 %; macros with the platform's 2 µm
+halo). Timing is OpenSTA on the routed layout with extracted parasitics and propagated clocks,
+WC and BC libraries. A per-channel unit is laid out once (channel 0). Cells are standard cells
+after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps.
+Each run had the machine to itself among this project's layouts, with other work on the other
+cores (load about 20 on 8 cores).
+
+| unit | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
+| km_rx_mac | not run | | | | | | | | | | | |
+| km_tx_mac | not run | | | | | | | | | | | |
+| km_phy_if | not run | | | | | | | | | | | |
+| km_host_if | not run | | | | | | | | | | | |
+| km_sync_engine | not run | | | | | | | | | | | |
+| km_rc_shaper | not run | | | | | | | | | | | |
+| km_redundancy | not run | | | | | | | | | | | |
+| km_tt_sched | not run | | | | | | | | | | | |
+| km_ingress | not run | | | | | | | | | | | |
+| km_stats | not run | | | | | | | | | | | |
+| km_buf_mgr | not run | | | | | | | | | | | |
+
+Synthesized alone (the flow's synthesis, before layout), for choosing what to lay out:
+km_time_base 6,835 cells, km_rx_mac 7,158, km_tx_mac 8,445, km_phy_if 15,569, km_host_if
+32,171, km_sync_engine 49,016; the other units were not synthesized alone. The synthesized
+netlist's top-level test and the from-X reset check in Icarus are not built.
+
 ## Measured results
 
 Figures from `make test` (bench configuration, one seed each; the test that measures each is
