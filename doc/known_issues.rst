@@ -51,9 +51,13 @@ Not built or not run
 * CI targets that the requirements add once every unit runs at the top level: ``coverage``
   (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet. ``make
   formal`` exists and is not part of the CI command.
-* ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
-  built. ``make synth`` ran once on the bench configuration; its timing is before placement,
-  without wires, data pins only (see README).
+* ``make pnr`` runs one bench unit at a time (README, Place and route); this round laid out
+  only the smallest units (table there), the others are not run: km_host_if (32,171 cells
+  synthesized alone) and km_sync_engine (49,016) for time, the rest not even synthesized alone.
+  The synthesized netlist's top-level test and the from-X reset check in Icarus, which the
+  requirements add to ``make pnr``, are not built. The whole top is not laid out.
+* ``make synth`` ran on the flight configuration only; ``make synth CFG=bench`` was not run on
+  this RTL.
 * CI time on 2 cores: ``.ci/run`` under ``taskset -c 0,1`` on a clean clone of a commit just before
   the final one had finished 66 of its 116 tests after 49 minutes when the work stopped; at
   that rate the whole run takes about 100 minutes, over the 90 minutes allowed on a 2-core
@@ -125,6 +129,20 @@ Not covered by a project test
 * Lateness behind a lower frame whose abort comes after its FCS is formed: tb_tx_late_cut sweeps
   32 phases of a 1,514-byte BE frame against PREEMPT dispatches at 1 Gbit/s and no PREEMPT frame
   was late, so the case was not produced at the top level.
+
+Timing
+------
+
+* Flight after synthesis (``make synth``, no wires, ideal clocks): BC hold -17.6 ps from
+  ``u_rc_shaper.u_tbl.tb_q[*]`` to the write-data pins (``wd_in``) of the BAG RAM's fakeram,
+  the macro's hold time against a flop with no hold cells yet. The layout flow repairs hold after
+  the clock tree; the top is not laid out, so it is not shown repaired.
+* Flight after synthesis, worst setup +166.7 ps at WC without wires:
+  ``u_host_if.u_commit.active_q`` fans out to every channel's ``u_tt_sched.u_late`` entries.
+  A layout of the whole top would add wire delay to that fanout; not run.
+* Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
+  up across two units in the worst case; the unit-to-unit paths are timed in full only by the
+  top's synthesis, without wires.
 
 Weaknesses
 ----------
@@ -292,6 +310,7 @@ Weaknesses
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
-* Area: the bench configuration synthesizes to about 793,000 cells, most of them the flops and
+* Area: the bench configuration synthesized to about 793,000 cells on an earlier RTL (flight on
+  this one: 761,746 standard cells and 757 macros), most of them the flops and
   muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
   a layout needs a lower threshold or more macro shapes.
