@@ -92,13 +92,13 @@ far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` an
 halo). Timing is OpenSTA on the routed layout with extracted parasitics and propagated clocks,
 WC and BC libraries. A per-channel unit is laid out once (channel 0). Cells are standard cells
 after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps.
-Each run had the machine to itself among this project's layouts, with other work on the other
-cores (load about 20 on 8 cores).
+Layouts ran one at a time (the first overlapped the last minutes of the flight timing run), on
+a machine shared with other work (load about 20 on 8 cores), which sets the run times.
 
 | unit | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
-| km_rx_mac | not run | | | | | | | | | | | |
+| km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
 | km_tx_mac | not run | | | | | | | | | | | |
 | km_phy_if | not run | | | | | | | | | | | |
 | km_host_if | not run | | | | | | | | | | | |
