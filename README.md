@@ -99,7 +99,7 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
 | km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
-| km_tx_mac | not run | | | | | | | | | | | |
+| km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
 | km_phy_if | not run | | | | | | | | | | | |
 | km_host_if | not run | | | | | | | | | | | |
 | km_sync_engine | not run | | | | | | | | | | | |
