@@ -59,7 +59,7 @@ What is not built or not yet met is in `doc/known_issues.rst`.
 | include/km_regs.h | register map for software |
 | doc/ | specification (`spec.rst`), register map, unit sections, verification plan, design review, known issues |
 | dv/ | C reference model, top-level testbench, unit benches, formal harnesses, stimulus (`dv/tests/cases`, written by `dv/tests/gen`) |
-| syn/ | elaboration check, synthesis and timing scripts for ASAP7 |
+| syn/ | elaboration check, synthesis, layout and timing scripts for ASAP7 |
 
 ## Build and test
 
@@ -91,7 +91,9 @@ far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` an
 20 % of the cycle outside, unit-to-unit ports with 30 %; macros with the platform's 2 µm
 halo). Timing is OpenSTA on the routed layout with extracted parasitics and propagated clocks,
 WC and BC libraries. A per-channel unit is laid out once (channel 0). Cells are standard cells
-after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps.
+after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps,
+worst over the unit's clocks (per clock in `build/pnr_<module>/report.txt`). No unit laid out
+so far has a macro, so the macro placement has not been exercised.
 Layouts ran one at a time (the first overlapped the last minutes of the flight timing run), on
 a machine shared with other work (load about 20 on 8 cores), which sets the run times.
 
@@ -100,7 +102,7 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 | km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
 | km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
 | km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
-| km_phy_if | not run | | | | | | | | | | | |
+| km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
 | km_host_if | not run | | | | | | | | | | | |
 | km_sync_engine | not run | | | | | | | | | | | |
 | km_rc_shaper | not run | | | | | | | | | | | |
