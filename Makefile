@@ -1,4 +1,4 @@
-# Kintamani-MAC: lint, test, elab, synth. Each test fragment in dv/ adds its name to TESTS and a
+# Kintamani-MAC: lint, test, elab, synth, pnr. Each test fragment in dv/ adds its name to TESTS and a
 # rule run_<name> that writes build/<name>/result (PASS or FAIL on its first line).
 SHELL := /bin/bash
 CONFIGS := bench flight
@@ -11,7 +11,7 @@ TESTS :=
 COVERAGE ?= 0
 export COVERAGE
 
-.PHONY: all lint test coverage elab synth clean
+.PHONY: all lint test coverage elab synth pnr clean
 all: lint test elab
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
@@ -64,9 +64,16 @@ test:
 coverage:
 	dv/scripts/coverage.sh $(BUILD) $(TESTS)
 
-# ---------------------------------------------------------------- synth
+# ---------------------------------------------------------------- synth, pnr
+# synth: the flight configuration by default (CFG=bench for the other); pnr: one unit of the
+# bench configuration, UNIT=<module>. Neither is part of CI.
+CFG ?= flight
 synth:
-	syn/synth.sh bench $(BUILD)/synth_bench
+	syn/synth.sh $(CFG) $(BUILD)/synth_$(CFG)
+
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name the unit, make pnr UNIT=<module>"; exit 1; }
+	syn/pnr.sh $(UNIT) $(BUILD)/pnr_$(UNIT)
 
 clean:
 	rm -rf $(BUILD)

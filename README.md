@@ -59,7 +59,7 @@ What is not built or not yet met is in `doc/known_issues.rst`.
 | include/km_regs.h | register map for software |
 | doc/ | specification (`spec.rst`), register map, unit sections, verification plan, design review, known issues |
 | dv/ | C reference model, top-level testbench, unit benches, formal harnesses, stimulus (`dv/tests/cases`, written by `dv/tests/gen`) |
-| syn/ | elaboration check, synthesis and timing scripts for ASAP7 |
+| syn/ | elaboration check, synthesis, layout and timing scripts for ASAP7 |
 
 ## Build and test
 
@@ -85,7 +85,46 @@ make COVERAGE=1 lint test coverage formal elab
 - `make formal`: SymbiYosys proofs of five control blocks (asynchronous FIFO, held list,
   permanence queue, table-bus master, the commit's arm, swap and transition), one task at a
   time; every task must pass but a listed known failure (`dv/formal/README.rst`).
-- `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
+- `make synth`: the flight configuration (`CFG=bench` for the other) through the OpenROAD flow's
+  synthesis on ASAP7, then OpenSTA at the slow (WC) and fast (BC) corners, setup, hold,
+  recovery and removal; summary in `build/synth_<cfg>/report.txt` (not part of CI).
+- `make pnr UNIT=<module>`: one unit of the bench configuration through the OpenROAD flow to a
+  routed layout, timed at both corners with extracted parasitics; summary in
+  `build/pnr_<module>/report.txt` (not part of CI).
+
+## Place and route
+
+`make pnr UNIT=<module>` lays out one unit of the bench configuration (the whole bench top is
+far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` and
+`syn/constraints.sdc` serve every unit (clocks from the unit's clock ports; chip ports with
+20 % of the cycle outside, unit-to-unit ports with 30 %; macros with the platform's 2 µm
+halo). Timing is OpenSTA on the routed layout with extracted parasitics and propagated clocks,
+WC and BC libraries. A per-channel unit is laid out once (channel 0). Cells are standard cells
+after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps,
+worst over the unit's clocks (per clock in `build/pnr_<module>/report.txt`). No unit laid out
+so far has a macro, so the macro placement has not been exercised.
+Layouts ran one at a time (the first overlapped the last minutes of the flight timing run), on
+a machine shared with other work (load about 20 on 8 cores), which sets the run times.
+
+| unit | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
+| km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
+| km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
+| km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
+| km_host_if | not run | | | | | | | | | | | |
+| km_sync_engine | not run | | | | | | | | | | | |
+| km_rc_shaper | not run | | | | | | | | | | | |
+| km_redundancy | not run | | | | | | | | | | | |
+| km_tt_sched | not run | | | | | | | | | | | |
+| km_ingress | not run | | | | | | | | | | | |
+| km_stats | not run | | | | | | | | | | | |
+| km_buf_mgr | not run | | | | | | | | | | | |
+
+Synthesized alone (the flow's synthesis, before layout), for choosing what to lay out:
+km_time_base 6,835 cells, km_rx_mac 7,158, km_tx_mac 8,445, km_phy_if 15,569, km_host_if
+32,171, km_sync_engine 49,016; the other units were not synthesized alone. The synthesized
+netlist's top-level test and the from-X reset check in Icarus are not built.
 
 ## Measured results
 
@@ -102,7 +141,8 @@ named) and `make synth`. Targets are the requirements' figures.
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.7–92.7 %, passing with the scapy-template load (the late TT frame of the earlier stimulus is not provoked, known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
-| clk_core setup slack, bench, slow corner (ASAP7 WC), after synthesis, before placement, no wires | +300.1 ps worst (previous RTL, not rerun on this one; the time base's upper 56-bit add, since split) | ≥ 0 at 2 ns | `make synth` |
+| flight synthesis: standard cells, macros, cell area (LEF footprints) | 761,746 cells, 757 macros; 105,754 µm² standard cells + 298,870 µm² macros | – | `make synth` |
+| worst slack, flight, after synthesis (high-fanout nets buffered, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +166.7 / +39.6 / +1,105.8 / −17.6 ps (the hold figure: flop to a fakeram write-data pin before any hold repair, see known issues) | ≥ 0 | `make synth` |
 
 ### Coverage
 
@@ -140,5 +180,6 @@ slightly earlier commit had done 66 of 116 tests after 49 min when the work stop
 `make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load
 average 12 on 8 cores), 13 tasks, 12 PASS and formal_host_commit.prove UNKNOWN, whose harness
 then did not drive the commit's new `old_busy_i`; with the harness driving it, host_commit prove and
-cover pass in 3 s each (`make formal_host_commit.prove formal_host_commit.cover`). `make synth` was not rerun on this RTL: the synthesis figures above come from the
-previous RTL (about 793,000 cells, bench).
+cover pass in 3 s each (`make formal_host_commit.prove formal_host_commit.cover`). The synthesis figures come from one `make synth` run of the flight configuration
+on this RTL: the flow's synthesis took 40 min 23 s with a peak of 4.2 GB, the timing run 15 min
+55 s with 4.5 GB; the bench configuration (`CFG=bench`) was not synthesized this time.
