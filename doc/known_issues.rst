@@ -57,6 +57,9 @@ again alone after its first build was stopped): line 97.4 %, branch 96.6 %, both
   model's refusals of a host frame for a VL of another class, with the block or VL disabled,
   over the VL's MFS, over the maximum frame, or with an empty channel mask).
 * ``model.seen.ch2.pcf``: no flight test sends a PCF on channel 2.
+* ``km_host_tbus_fv.c_late_ack_past_limit`` (a late answer taken after four timeouts, the tag's
+  stated limit): reached by the formal cover task (``formal_host_tbus.cover``, built with
+  ``STALE_ANSWERS``), never by the random run, whose late owners keep within the limit.
 
 Largest uncovered areas (missed points; ``build/coverage/summary.txt`` lists 25 files):
 km_buf_txq.sv 11 (lines 102-108, 363, 594-609), km_phy_rx_mux.sv 9 (228-245, 319, 330),

@@ -198,7 +198,7 @@ module tb_host_commit_sva;
       settle_busy_i <= settle_wait > 0;
       if (settle_wait > 0) settle_wait--;
       // a retired-bank TT entry still held by a scheduler, now and then past the settle
-      if (bank_o.swap && ($urandom % 4 == 0)) old_wait = $urandom % 4000;
+      if (bank_o.swap && ($urandom % 2 == 0)) old_wait = settle_wait + 1 + $urandom % 2000;
       old_busy_i <= old_wait > 0;
       if (old_wait > 0) old_wait--;
       if ($urandom % 20000 == 0) sync_wait = $urandom % 2000;
