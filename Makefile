@@ -7,7 +7,7 @@ VERILATOR ?= verilator
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 TESTS :=
 
-.PHONY: all lint test elab synth clean
+.PHONY: all lint test elab synth mutants clean
 all: lint test elab
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
@@ -36,6 +36,11 @@ test:
 	@$(MAKE) --no-print-directory -k $(addprefix run_,$(filter $(TESTS_FIRST),$(TESTS))); true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter-out $(TESTS_FIRST),$(TESTS))); true
 	@dv/scripts/summary.sh $(BUILD) $(TESTS)
+
+# ---------------------------------------------------------------- mutants
+# the deliberate faults of dv/mutants/mutants.tsv, each on a copy under build/mutants
+mutants:
+	dv/scripts/mutants.sh
 
 # ---------------------------------------------------------------- synth
 synth:

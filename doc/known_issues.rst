@@ -38,6 +38,18 @@ failures, not counted.
   after the run, so the mean of the back-to-back gaps cannot reach 12 bytes. Why the runs
   break after four frames (the model counts 1,170 ``tt_late`` a channel) is not diagnosed.
 
+* tb_commit_count (new, seed 79): images whose dispatch or acceptance count word is one past
+  the table (33 on the bench) are refused with code 4 at entry 1 and code 7 at entry 0, where
+  the register map gives codes 2 and 5 with the channel. The dispatch and acceptance count
+  words clamp a written value to NUM_SCHED / NUM_ACC (km_sch_walk, km_ing_acc), so the
+  controller's count check never sees the host's count and walks stale entries instead; with
+  stale entries that happen to pass, such an image would be armed. Codes 2 and 5 are
+  unreachable from the host.
+* tb_tx_free_by_edge (new, seed 82): at 10 Gbit/s a SHUFFLE entry's RESERVE free-by word 1 ns
+  later than ``H[k+1] - dmin`` with dmin the specification's 74 ns (92 bytes) is accepted and
+  armed; km_host_imgchk uses 73 ns. At 1 Gbit/s (736 ns in both) tb_tx_free_by_edge_1g passes:
+  the same word refused with code 15 at its entry, the exact one accepted.
+
 * formal_sch_held.prove_order (``make formal``, not in ``make test``): with the free-by fields
   in the list entries and their window in ``l_window`` it ran over 9 minutes undecided (base
   case pass) and was stopped with the work; an undecided proof is a failure. ``prove_rest``

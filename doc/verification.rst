@@ -1332,3 +1332,46 @@ Not covered: a faulty master with more membership bits than the good one (a limi
 hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still draining; the
 most negative HOST_CORR (its slew takes seconds); CS or CA lost, late or from two SMs at once at
 the top level; a compression master that fails.
+
+Mutants
+-------
+
+``make mutants`` (``dv/scripts/mutants.sh``) applies each one-line fault of
+``dv/mutants/mutants.tsv`` to a copy of the repository (``build/mutants/<id>``: rtl, dv,
+include, Makefile), never to ``rtl/``, and runs the row's test there. The faults are deliberate
+test bugs. A row's old text must occur exactly once on its line. The verdict is KILLED when the
+test fails; a build error, a simulator crash or the 600 s wall-clock limit is an error, not a
+kill (the testbench's cycle watchdog is a kill). Every named test first runs on an unmutated
+copy and must pass. Rows marked ``eqy`` are proved equivalent instead
+(``dv/scripts/mutant_eqy.sh``: the module against its mutated copy, bench configuration, once
+per parameter set). The target fails on a survivor the table does not waive, on any error and on
+a failed proof.
+
+The lines: ``dv/mutants/draw.sh`` drew them once with shuf, seeded, 15 control and 15 datapath,
+from ``dv/mutants/candidates.sh`` (logic lines of the simulated RTL; no checkers, packages,
+macro maps, declarations, reset branches or assertions, and not the receive descriptor's len
+field). Each fault is an inverted condition, an off-by-one, a wrong operand or a lost load. The
+test is the cheapest that runs the line: a unit bench that holds the module, else a short bench
+test. ``k1`` is the receive MAC's fragment rule (a byte more needed to deliver), not drawn.
+
+Tests added for survivors:
+
+======================  =======  ==========================================================
+test                    config   checks
+======================  =======  ==========================================================
+unit_rx_mac             bench    km_rx_mac at 10G against the receive error table: fragments
+                                 of 1-12 bytes after good frames (4 bytes or fewer not
+                                 delivered, 5 and more delivered flagged runt), runts with
+                                 bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS;
+                                 per frame the rx event's octets and its one error, the
+                                 delivered bytes and flags; FCS by zlib
+tb_reg_reset            bench    every register with a reset value in the register map read
+                                 before programming, then TIME_LO and TIME_HI (0)
+tb_tx_free_by_edge_1g   bench    free-by words at the dmin edge (736 ns): one 1 ns late on ch0
+                                 entry 0, then on ch1 entry 2, refused with code 15 at that
+                                 channel and entry; the exact image accepted and run
+tb_tx_free_by_edge      bench    the same at 10G (74 ns); fails, known issue
+tb_commit_count         bench    dispatch and acceptance count words of NUM_SCHED + 1 and
+                                 NUM_ACC + 1 on one channel refused with codes 2 and 5; fails,
+                                 known issue
+======================  =======  ==========================================================

@@ -19,7 +19,7 @@ if [ -x "$bin" ] && [ "$(cat "$obj/stamp" 2>/dev/null)" = "$stamp" ] &&
    [ -z "$(find rtl dv include -newer "$bin" -type f -not -path 'dv/tests/*' -not -name '*.py' -not -name '*.pyc' -not -name '*.mk' -not -name '*.rst' 2>/dev/null | head -n1)" ]; then
   echo "reusing $bin" > "$out/build.log"
 elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-     -O2 -j 2 -CFLAGS "-O1" --top-module "$top" -Mdir "$obj" "${vargs[@]}" \
+     -O2 -j 2 -CFLAGS "-O1" --top-module "$top" -Mdir "$obj" ${VTEST_VFLAGS:-} "${vargs[@]}" \
      -o "V$top" > "$out/build.log" 2>&1; then
   echo "FAIL build" > "$out/result"; rm -f "$obj/stamp"; tail -n 30 "$out/build.log"; exit 1
 else
@@ -33,7 +33,7 @@ rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail 
 [ "$rseed" -gt 0 ] 2>/dev/null || rseed=1
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
 /usr/bin/time -f "run cpu %U s user, %S s sys, %M kB" -o "$out/time.cpu" \
-  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
+  timeout "${VTEST_TIMEOUT:-1800}" "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
 echo "build $((t_built - t_start)) s, run $((SECONDS - t_built)) s wall; $(cat "$out/time.cpu" 2>/dev/null | tail -n1)" > "$out/time"
 if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$out/run.log" && ! grep -Eq "%Error|Assertion failed|TEST FAILED" "$out/run.log"; then

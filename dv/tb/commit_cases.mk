@@ -3,7 +3,7 @@
 # settle, or ended by a cycle-length write; copies added at a commit over the TT reference
 # limit; host frames with a VL field past NUM_VL; host accesses during and right after reset.
 TESTS += tb_commit_swap_pop tb_commit_move_lead tb_commit_recheck_lead tb_commit_cc_len \
-  tb_commit_ref_limit tb_host_vl_range tb_wb_reset tb_wb_early_flight
+  tb_commit_ref_limit tb_host_vl_range tb_wb_reset tb_wb_early_flight tb_commit_count
 
 run_tb_commit_swap_pop:
 	$(call tb_run,tb_commit_swap_pop,$(TB_BENCH),commit_swap_pop.txt,+seed=71)
@@ -30,3 +30,7 @@ run_tb_commit_ref_limit:
 
 run_tb_commit_cc_len:
 	$(call tb_run,tb_commit_cc_len,$(TB_BENCH),commit_cc_len.txt,+seed=78)
+
+# images with a dispatch or acceptance count one past the table: codes 2 and 5 with the channel
+run_tb_commit_count:
+	$(call tb_run,tb_commit_count,$(TB_BENCH),commit_count.txt,+seed=79)

@@ -185,6 +185,7 @@ int km_tb_init(const char *test, const char *case_path, const char *outdir, int 
   tb.sc.expect_ic = -1;
   tb_syncchk_init();
   tb.cm.bad_next_ch = -1;
+  tb.cm.bad_count_ch = -1;
   // TT start-of-frame limits: the specification's 16 ns (XGMII) and 24 ns (GMII); MII has no
   // stated target, one MII cycle plus one core cycle is used
   tb.tol_tt[KMM_RATE_10G] = 16.0;

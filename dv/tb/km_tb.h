@@ -48,7 +48,8 @@ typedef struct {
 } tb_phyq_t;
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
-       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY, TB_RD_SYNC, TB_WR_EXPECT_ERR };
+       TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY, TB_RD_SYNC, TB_WR_EXPECT_ERR,
+       TB_RD_RESET };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -77,7 +78,8 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int frozen;                       /* move_rel is past the point of no return: writes answer ERR */
   uint32_t frozen_ic_dur;           /* frozen: IC_DUR written (refused) after COMMIT_CYCLE */
   int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
-  int bad_next;                     /* the image's RESERVE free-by word of err_ch/err_entry is off */
+  int bad_next;                     /* the image's RESERVE free-by word of err_ch is off */
+  int bad_entry, bad_ns;            /* by bad_ns ns, at entry bad_entry */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -97,6 +99,9 @@ typedef struct {
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];
   int bad_next_ch, bad_next_entry;  /* entry whose RESERVE free-by word the image corrupts, -1 none */
+  int bad_next_ns;                  /* by how much */
+  int bad_count_ch, bad_count_code; /* channel whose dispatch or acceptance count the image puts
+                                       one past its table, -1 none */
 } tb_commit_state_t;
 
 typedef struct {
@@ -247,6 +252,7 @@ typedef struct {
   double tol_ts[KMM_NUM_RATE];
   int check_counters;
   int rx_no_drop;                   /* no VL drop counter may count, in the block or the model */
+  int reset_regs;                   /* read every register's reset value before programming */
   int max_cycles;
   int sync_after;                   /* integration cycles before the sync error is measured */
   int64_t sync_first_ic;

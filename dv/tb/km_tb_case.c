@@ -231,6 +231,16 @@ int tb_load_case(const char *path) {
         m->kind = TB_COMMIT_CODE;
         m->err_code = KM_COMMIT_NEXT_FIELD;
         m->bad_next = 1;
+        m->bad_entry = m->err_entry;
+        m->bad_ns = 8;
+      }
+      // 'nextoff<ch>:<entry>:<ns>': that entry's RESERVE free-by word is ns later than the host
+      // computes, past the free-by rule; refused with the free-by code at that entry
+      if (sscanf(d, "nextoff%d:%d:%d", &m->err_ch, &m->bad_entry, &m->bad_ns) == 3) {
+        m->kind = TB_COMMIT_CODE;
+        m->err_code = KM_COMMIT_NEXT_FIELD;
+        m->err_entry = m->bad_entry;
+        m->bad_next = 1;
       }
       if (m->bank < 0 || m->bank >= TB_MAX_BANK || (m->bank && !tb.cm.bank[m->bank]))
         tb_error("case line %d: commit of an undefined bank", lineno);
@@ -397,6 +407,7 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "reset_at")) tb.reset_at = v;
       else if (!strcmp(a, "rc_jitter")) tb.rc_jitter = v;
       else if (!strcmp(a, "rx_no_drop")) tb.rx_no_drop = (int)v;
+      else if (!strcmp(a, "reset_regs")) tb.reset_regs = (int)v;
       else if (!strcmp(a, "max_cycles")) tb.max_cycles = (int)v;
       else if (!strcmp(a, "sync_after")) tb.sync_after = (int)v;
       else if (!strcmp(a, "sync_trace")) tb.sync_trace = (int)v;

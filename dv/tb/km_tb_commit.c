@@ -73,10 +73,16 @@ static uint32_t load_shadow(const kmm_cfg_t *b) {
   bank_img[shadow] = b;
   uint32_t crc = (uint32_t)crc32(0L, Z_NULL, 0);
   for (int ch = 0; ch < b->num_ch; ch++) {
-    crc = crc_word(crc, (uint32_t)b->disp_n[ch]);
+    // a count-check case: the count word says one entry more than the table holds
+    int bad = tb.cm.bad_count_ch == ch;
+    uint32_t disp_n = bad && tb.cm.bad_count_code == KM_COMMIT_DISP_COUNT
+                          ? (uint32_t)b->num_sched + 1u : (uint32_t)b->disp_n[ch];
+    uint32_t acc_n = bad && tb.cm.bad_count_code == KM_COMMIT_ACC_COUNT
+                         ? (uint32_t)b->num_acc + 1u : (uint32_t)b->acc_n[ch];
+    crc = crc_word(crc, disp_n);
     crc = tb_disp_write(b, ch, crc, crc_word);
-    tb_wb_write(KM_DISP_COUNT(ch), (uint32_t)b->disp_n[ch]);
-    crc = crc_word(crc, (uint32_t)b->acc_n[ch]);
+    tb_wb_write(KM_DISP_COUNT(ch), disp_n);
+    crc = crc_word(crc, acc_n);
     for (int i = 0; i < b->acc_n[ch]; i++) {
       const kmm_acc_t *e = &b->acc[ch][i];
       tb_wb_write(KM_ACC_ENTRY(ch, i, 0), e->open);
@@ -84,7 +90,7 @@ static uint32_t load_shadow(const kmm_cfg_t *b) {
       tb_wb_write(KM_ACC_ENTRY(ch, i, 2), (uint32_t)e->vl);
       crc = crc_word(crc_word(crc_word(crc_word(crc, e->open), e->close), (uint32_t)e->vl), 0);
     }
-    tb_wb_write(KM_ACC_COUNT(ch), (uint32_t)b->acc_n[ch]);
+    tb_wb_write(KM_ACC_COUNT(ch), acc_n);
   }
   for (int v = 0; v < b->num_vl; v++)
     for (int w = 0; w < 5; w++) {
@@ -102,9 +108,15 @@ static void issue(int idx) {
   tb_commit_t *m = &cm->commit[idx];
   const kmm_cfg_t *b = m->bank ? cm->bank[m->bank] : &tb.cfg;
   cm->bad_next_ch = m->bad_next ? m->err_ch : -1;
-  cm->bad_next_entry = m->err_entry;
+  cm->bad_next_entry = m->bad_entry;
+  cm->bad_next_ns = m->bad_ns;
+  int count_case = m->kind == TB_COMMIT_CODE && (m->err_code == KM_COMMIT_DISP_COUNT ||
+                                                 m->err_code == KM_COMMIT_ACC_COUNT);
+  cm->bad_count_ch = count_case ? m->err_ch : -1;
+  cm->bad_count_code = m->err_code;
   uint32_t crc = load_shadow(b);
   cm->bad_next_ch = -1;
+  cm->bad_count_ch = -1;
   m->target = kmm_cc_index(&tb.es, tb.t0) + m->cycle_rel;
   if (tb.sc.on)  // a client's cycles start at its integration: counted from the current cycle
     m->target = kmm_cc_index(&tb.es, (uint64_t)tb.now_dut) + m->cycle_rel;

@@ -57,7 +57,8 @@ static int disp_words(const kmm_cfg_t *b, int ch, int i, const int64_t *hres, co
   free_by_word(b, have_pre, hpre[i], &psel, &w[3]);
   w[1] |= ((rsel << KM_DISP_NRES_SEL_SHIFT) & KM_DISP_NRES_SEL_MASK) |
           ((psel << KM_DISP_NPRE_SEL_SHIFT) & KM_DISP_NPRE_SEL_MASK);
-  if (tb.cm.bad_next_ch == ch && tb.cm.bad_next_entry == i) w[2] += 8;  // a commit-check case
+  if (tb.cm.bad_next_ch == ch && tb.cm.bad_next_entry == i)  // a commit-check case
+    w[2] += (uint32_t)tb.cm.bad_next_ns;
   return 4;
 #else
   (void)hres, (void)hpre, (void)have_res, (void)have_pre;

@@ -35,12 +35,83 @@ static uint32_t vl_flags(const kmm_vl_t *v) {
   return w;
 }
 
+/* Reset values of the register map (doc/regs.rst), read before anything is written. The pool
+ * and reference limits scale with the buffer's 64-byte cells. */
+typedef struct {
+  uint32_t addr, value;
+} tb_reg_reset_t;
+
+static tb_reg_reset_t reset_reg[160];
+static int reset_reg_n;
+
+static void reset_add(uint32_t addr, uint32_t value) {
+  if (reset_reg_n < (int)(sizeof(reset_reg) / sizeof(reset_reg[0])))
+    reset_reg[reset_reg_n++] = (tb_reg_reset_t){addr, value};
+}
+
+static void tb_read_reset_values(void) {
+  const kmm_cfg_t *c = &tb.cfg;
+  uint32_t cells = (uint32_t)c->buf_bytes / 64u;
+  static const uint32_t zero[] = {KM_CTRL, KM_CH_EN, KM_BANK, KM_RATE, KM_RATE_ACTIVE,
+                                  KM_CT_MARKER, KM_PCF_VL_ID, KM_STATION_MAC_LO,
+                                  KM_STATION_MAC_HI, KM_SYNC_CTRL, KM_OWN_MEMBERSHIP, KM_CC_LOG2,
+                                  KM_SM_DISPATCH, KM_HOST_CORR, KM_INT_WINDOW, KM_MEMB_IGNORE,
+                                  KM_COMMIT_CYCLE, KM_COMMIT_CRC, KM_COMMIT_STATUS,
+                                  KM_IRQ_ENABLE, KM_DIAG_CTRL};
+  reset_reg_n = 0;
+  reset_add(KM_VERSION, KM_VERSION_VALUE);
+  for (size_t i = 0; i < sizeof(zero) / sizeof(zero[0]); i++) reset_add(zero[i], 0);
+  reset_add(KM_IC_DUR, 20000);
+  reset_add(KM_MAX_TX_DELAY, 5000);
+  reset_add(KM_PRECISION, 40);
+  reset_add(KM_EXPECTED_PIT, 5000);
+  reset_add(KM_COLDSTART_TIMEOUT, 60000);
+  reset_add(KM_LISTEN_TIMEOUT, 100000);
+  reset_add(KM_CS_OFFSET, 5000);
+  reset_add(KM_CA_OFFSET, 5000);
+  reset_add(KM_THRESHOLDS, 0x0201);
+  reset_add(KM_PI_SHIFT, 0x0402);
+  reset_add(KM_SLEW_MAX, 0x020000);
+  for (int ch = 0; ch < c->num_ch; ch++) {
+    reset_add(KM_WIRE_DELAY(ch), 0);
+    for (int r = 0; r < KMM_NUM_RATE; r++) {
+      reset_add(KM_TX_DELAY(ch, r), 0);
+      reset_add(KM_RX_DELAY(ch, r), 0);
+    }
+    for (int k = 0; k < 3; k++) reset_add(KM_REF_LIMIT(ch, k), cells);
+  }
+  reset_add(KM_LEAD, 2000);
+  reset_add(KM_HOL_TIMEOUT, 1000000);
+  for (int r = 0; r < KMM_NUM_RATE; r++) {
+    reset_add(KM_LAUNCH_COMP(r), 0);
+    reset_add(KM_PATH_LAT(r), 0);
+  }
+  for (int i = 0; i < 6; i++) reset_add(KM_POOL_LIMIT(i), cells / 6);
+  reset_add(KM_COMMIT_LEAD, 200000);
+  reset_add(KM_TRANSITION, 10000);
+  reset_add(KM_DIAG_PERIOD, 1000);
+  for (int i = 0; i < reset_reg_n; i++) tb_wb_read(reset_reg[i].addr, TB_RD_RESET, i, 0);
+  // TIME_LO latches TIME_HI: time_ns[63:32], 0 until 2^32 ns after reset
+  tb_wb_read(KM_TIME_LO, TB_RD_RESET, -1, 0);
+  tb_wb_read(KM_TIME_HI, TB_RD_RESET, -2, 0);
+  printf("tb: reading %d register reset values and TIME_HI\n", reset_reg_n);
+}
+
+static void tb_reset_read_done(const tb_wb_tag_t *t, uint32_t data) {
+  if (t->a == -1) return;
+  uint32_t addr = t->a == -2 ? KM_TIME_HI : reset_reg[t->a].addr;
+  uint32_t want = t->a == -2 ? 0 : reset_reg[t->a].value;
+  if (data != want)
+    tb_error("register 0x%03x reads 0x%08x after reset, expected 0x%08x", addr, data, want);
+}
+
 /* After reset the block is disabled and bank 0 active, so every table write lands in bank 1;
  * selecting bank 1 then makes it active. Table RAMs are not reset: every entry is written. */
 void tb_program(void) {
   const kmm_cfg_t *c = &tb.cfg;
   tb_wb_read(KM_ID, TB_RD_ID, 0, 0);
   tb_wb_read(KM_CFG0, TB_RD_CFG0, 0, 0);
+  if (tb.reset_regs) tb_read_reset_values();
   tb_wb_write(KM_CTRL, 0);
   tb_wb_write(KM_CT_MARKER, c->ct_marker);
   tb_wb_write(KM_PCF_VL_ID, c->pcf_vl_id);
@@ -155,6 +226,10 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
   }
   if (t->kind == TB_RD_SYNC) {
     tb_syncchk_read_done(t, data);
+    return;
+  }
+  if (t->kind == TB_RD_RESET) {
+    tb_reset_read_done(t, data);
     return;
   }
   if (t->kind >= TB_RD_COMMIT) {

@@ -23,9 +23,14 @@ tb_run = VTEST_OBJ=$(or $(TB_OBJ),build/tb_obj_$(if $(findstring km_flight,$(2))
   +case=$(TB_CASES)/$(3) $(4)
 
 TESTS += tb_be_loop tb_be_reset tb_rx_vl tb_tx_tt_10g tb_tx_tt_1g tb_tx_tt_100m tb_sync_sc tb_flight_smoke tb_pcap
+TESTS += tb_reg_reset
 
 run_tb_be_loop:
 	$(call tb_run,tb_be_loop,$(TB_BENCH),be_loop.txt,+seed=11)
+
+# every register's reset value from the register map, and TIME_HI, read before programming
+run_tb_reg_reset:
+	$(call tb_run,tb_reg_reset,$(TB_BENCH),reg_reset.txt,+seed=21)
 
 run_tb_be_reset:
 	$(call tb_run,tb_be_reset,$(TB_BENCH),be_reset.txt,+seed=18)

@@ -50,3 +50,11 @@ run_tb_tx_lead_cycle:
 
 run_tb_tx_free_by_check:
 	$(call tb_run,tb_tx_free_by_check,$(TB_BENCH),tx_free_by_check.txt,+seed=73)
+
+# free-by words at the dmin edge: 1 ns past the rule refused (code 15), the exact words accepted
+TESTS += tb_tx_free_by_edge_1g tb_tx_free_by_edge
+run_tb_tx_free_by_edge_1g:
+	$(call tb_run,tb_tx_free_by_edge_1g,$(TB_BENCH),tx_free_by_edge_1g.txt,+seed=81)
+
+run_tb_tx_free_by_edge:
+	$(call tb_run,tb_tx_free_by_edge,$(TB_BENCH),tx_free_by_edge.txt,+seed=82)

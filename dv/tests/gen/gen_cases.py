@@ -126,10 +126,13 @@ def common_regs(c, rates, cc_log2=0, ic_dur=20000):
         c.reg(f"rate{ch}", r)
 
 
-def gen_be_loop(name, seed, reset_at=0):
+def gen_be_loop(name, seed, reset_at=0, frames=160, reset_regs=False):
     """BE host -> both channels at 10G -> echo peer -> back into the block -> host."""
     rng = random.Random(seed)
-    c = Case(name, "BE loop through an echo peer on both channels at 10 Gbit/s")
+    title = "BE loop through an echo peer on both channels at 10 Gbit/s"
+    if reset_regs:
+        title += ", register reset values read first"
+    c = Case(name, title)
     common_regs(c, ["10G", "10G"])
     c.peer("echo", 3, ECHO, 300)
     # BE only: most of the 256 bench cells to BE; RX BE holds four maximum frames, so echoes
@@ -140,8 +143,10 @@ def gen_be_loop(name, seed, reset_at=0):
     c.opt("bp_rx", 20)
     if reset_at:
         c.opt("reset_at", reset_at)
+    if reset_regs:
+        c.opt("reset_regs", 1)
     t = 0
-    for i in range(160):
+    for i in range(frames):
         length = rng.choice([60, 64, 128, 512, 1000, 1514, rng.randrange(60, 1515)])
         mask = rng.choice([1, 2, 3])
         c.host_frame("be", mask, t, be_frame(ECHO, STATION, length, rng))
@@ -356,6 +361,7 @@ def gen_sync_sc():
 def main():
     gen_be_loop("be_loop", 11)
     gen_be_loop("be_reset", 18, reset_at=150000)
+    gen_be_loop("reg_reset", 21, frames=20, reset_regs=True)
     gen_rx_vl()
     for key in TX_TT:
         gen_tx_tt(key)

@@ -246,6 +246,34 @@ def gen_ref_limit():
     c.write()
 
 
+def gen_count_codes():
+    """Images whose dispatch or acceptance count is one past the table (NUM_SCHED + 1, NUM_ACC
+    + 1) on one channel: refused with codes 2 and 5 and that channel, nothing switches; good
+    commits between them switch."""
+    rng = random.Random(79)
+    c = new_case("commit_count", "Commit images with a dispatch or acceptance count past the table")
+    commit_regs(c)
+    c.lines.append("# bank 0: VL 7 on both channels")
+    c.disp(0, 6000, 7)
+    c.disp(1, 6000, 7)
+    c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    c.lines.append("bank 1")
+    c.disp(0, 8000, 7)
+    c.disp(1, 8000, 7)
+    c.vl(7, 0x0B07, "tt", mask=3, flags="tx")
+    c.lines.append("bank -")
+    cyc = 12
+    for code, ch in ((2, 1), (5, 0), (2, 0), (5, 1)):
+        c.lines.append(f"commit {cyc * CC + 9000} 1 {cyc + 2} code{code}:{ch}")
+        cyc += 2
+        c.lines.append(f"commit {cyc * CC + 9000} {(cyc // 4) % 2} {cyc + 2} ok")
+        cyc += 3
+    for x in range(1, cyc + 2):
+        c.host_frame("tt", 7, x * CC + 14000, vl_host_frame(0x0B07, rng.randrange(64, 300), rng))
+    c.opt("max_cycles", ((cyc + 4) * CC + 1000000) // 2)
+    c.write()
+
+
 def main():
     gen_ref_limit()
     gen_host_vl_range()
@@ -255,6 +283,7 @@ def main():
     gen_lead_undo("commit_move_lead", True)
     gen_lead_undo("commit_recheck_lead", False)
     gen_cc_len()
+    gen_count_codes()
     return 0
 
 

@@ -339,6 +339,40 @@ def gen_free_by_check():
     c.write()
 
 
+def gen_free_by_edge(name, rate):
+    """The free-by rule at its edge (units/sched.rst: H[k] <= max(off[k], H[k+1] - dmin), dmin
+    the 92-byte time): a SHUFFLE entry 10 us before a RESERVE one, its VL's MFS 64, so the host's
+    free-by word is exactly H[k+1] - dmin. The image with that word one ns later is refused with
+    code 15; the exact one is accepted and runs."""
+    c = ResvCase(name, f"Free-by words at the dmin edge at {rate}: 1 ns late refused, exact accepted")
+    cc = 100000
+    lead = {"10G": 1300, "1G": 13000}[rate]
+    setup(c, rate, cc, lead)
+    c.reg("commit_lead", 40000)
+    entries = [(20000, "shuffle"), (30000, "reserve"), (60000, "shuffle"), (70000, "reserve")]
+
+    def tables():
+        for i, (off, mode) in enumerate(entries):
+            for ch in range(2):
+                c.disp(ch, off + 40 * ch, 1 + i, mode)
+
+    for i in range(len(entries)):
+        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
+    tables()
+    c.lines.append("bank 1")
+    tables()
+    c.lines.append("bank -")
+    c.lines.append("commit 10000 1 2 nextoff0:0:1")
+    c.lines.append(f"commit {cc + 10000} 1 3 nextoff1:2:1")
+    c.lines.append(f"commit {2 * cc + 10000} 1 4 ok")
+    end = 5 * cc
+    c.opt("max_cycles", (end + 1000000) // 2)
+    for i in range(len(entries)):
+        c.load("tt", 1 + i, 59, cc, 1000 + 100 * i, end)
+    c.load_be(3, 64, 1514, 40000, end)
+    c.write()
+
+
 def gen_lead_edge(name, rate, short_rate, lead, commit_lead, verdict):
     """Commit of table set 1 (ch1 at short_rate) judged with verdict, then set 2 (ch1 at rate,
     where the lead is enough) judged: accepted if only the rate made set 1 fail."""
@@ -375,6 +409,8 @@ def main():
     gen_bag_commit()
     gen_lead()
     gen_free_by_check()
+    gen_free_by_edge("tx_free_by_edge_1g", "1G")
+    gen_free_by_edge("tx_free_by_edge", "10G")
     return 0
 
 

@@ -1,0 +1,94 @@
+#!/bin/bash
+# make mutants: each deliberate fault of dv/mutants/mutants.tsv is applied to a copy of the
+# repository under build/mutants/<id> and its test is run there: KILLED, SURVIVED or ERROR.
+# Arguments: mutant ids (default all). Fails on a survivor that the table does not waive, on a
+# mutant that does not build, crashes or times out, on a failed equivalence proof, and on a test
+# that does not pass on the unmutated copy.
+set -u
+root=$(pwd)
+table=dv/mutants/mutants.tsv
+out=$root/build/mutants
+mkdir -p "$out"
+# A mutant rebuild compiles only the C++ files its change touches; the rest come from ccache.
+# Small C++ files compiled one by one (no groups) and no precompiled header (rebuilt each time,
+# it would miss every file): a change touches a few small files.
+export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_NOHASHDIR=true CCACHE_MAXSIZE=4G
+export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+export VTEST_VFLAGS="--output-split 4000 --output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW="
+export VTEST_TIMEOUT=${VTEST_TIMEOUT:-600}  # wall-clock limit per run: a time-out is no kill
+command -v ccache > /dev/null || { echo "mutants: ccache missing"; exit 1; }
+want=" $* "
+t_start=$SECONDS
+
+copy_repo() {  # $1 destination
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl dv include Makefile "$1"/
+}
+
+run_test() {  # $1 copy, $2 test; prints the first line of its result
+  (cd "$1" && CCACHE_BASEDIR=$1 make --no-print-directory "run_$2" >> "$1/make.log" 2>&1 < /dev/null)
+  head -n1 "$1/build/$2/result" 2> /dev/null || echo "FAIL no result"
+}
+
+rows=$(grep -v '^#' "$table" | awk -F'\t' 'NF >= 8 && $1 != "id"')
+sel=$(echo "$rows" | awk -F'\t' -v want="$want" 'want ~ /^ *$/ || index(want, " " $1 " ")')
+[ -n "$sel" ] || { echo "mutants: no rows selected"; exit 1; }
+
+fail=0
+report=$out/report.txt
+: > "$report"
+# every test must pass on the unmutated copy, else it cannot show a kill; these builds also fill
+# the compiler cache for the mutants
+base=$out/base
+copy_repo "$base"
+for t in $(echo "$sel" | cut -f7 | grep -vx eqy | sort -u); do
+  res=$(run_test "$base" "$t")
+  printf 'base\t%s\t%s\t%s\n' "$t" "$res" "$(cat "$base/build/$t/time" 2> /dev/null)" | tee -a "$report"
+  case $res in PASS*) ;; *) fail=1 ;; esac
+done
+
+while IFS=$'\t' read -r id kind file line old new test note; do
+  dir=$out/$id
+  copy_repo "$dir"
+  hits=$(awk -v n="$line" -v s="$old" 'NR == n { c = 0; t = $0
+    while ((i = index(t, s)) > 0) { c++; t = substr(t, i + length(s)) } print c }' "$file")
+  if [ "$hits" != 1 ]; then
+    verdict="ERROR old text found ${hits:-0} times on $file:$line"
+  else
+    awk -v n="$line" -v s="$old" -v r="$new" 'NR == n { i = index($0, s)
+      $0 = substr($0, 1, i - 1) r substr($0, i + length(s)) } { print }' "$file" > "$dir/$file"
+    if [ "$test" = eqy ]; then
+      # note 'equivalent: eqy <module> [<param sets>]; <reason>': a proof instead of a test
+      read -r -a eqy_args <<< "$(echo "$note" | sed 's/^equivalent: eqy //; s/;.*//')"
+      if dv/scripts/mutant_eqy.sh "$id" "${eqy_args[@]}" > "$dir/eqy.txt" 2>&1; then
+        verdict="EQUIVALENT (eqy ${eqy_args[*]})"
+      else
+        verdict="ERROR equivalence not proved"
+      fi
+    else
+      res=$(run_test "$dir" "$test")
+      case $res in
+        PASS*) verdict=SURVIVED ;;
+        "FAIL build"* | "FAIL no result"*) verdict="ERROR did not build" ;;
+        "FAIL rc=124"*) verdict="ERROR wall-clock time-out" ;;
+        "FAIL rc=12"[5-9]* | "FAIL rc=1"[3-9]?*) verdict="ERROR simulator crash ($res)" ;;
+        *) verdict=KILLED ;;
+      esac
+    fi
+  fi
+  if [ "$verdict" = SURVIVED ]; then
+    case $note in
+      waived:*) verdict="SURVIVED (waived)" ;;
+      *) fail=1 ;;
+    esac
+  fi
+  case $verdict in ERROR*) fail=1 ;; esac
+  printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$line" "$test" "$verdict" \
+    "$(cat "$dir/build/$test/time" 2> /dev/null)" | tee -a "$report"
+done <<< "$sel"
+
+n() { grep -v '^base' "$report" | cut -f5 | grep -c "^$1"; }
+echo "mutants: $(n KILLED) killed, $(n EQUIVALENT) equivalent, $(n 'SURVIVED (waived)') waived," \
+  "$(n 'SURVIVED$') survived, $(n ERROR) errors; $((SECONDS - t_start)) s" | tee -a "$report"
+exit $fail
