@@ -61,8 +61,20 @@ Not built or not run
 --------------------
 
 * CI targets that the requirements add once every unit runs at the top level: ``coverage``
-  (90 % lines and branches) and ``mutants`` (30 one-line faults) do not exist yet. ``make
-  formal`` exists and is not part of the CI command.
+  (90 % lines and branches) does not exist yet. ``make formal`` exists and is not part of the CI
+  command. ``make mutants`` exists (results in the README).
+* Mutants waived (``dv/mutants/mutants.tsv``): m05, the transmit gearbox's byte count one low
+  (no test times a lower frame's decision to the PHY cycle where the fill is one word low), and
+  m07, the commit controller's error code of a walk error (reachable only by a table-bus
+  time-out or a count word the registers clamp, see tb_commit_count).
+* ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
+  (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
+  20, 100; the generator now writes 17, 21, 101). The committed cases were kept.
+* ``make mutants`` took 35 min 38 s on 2 cores (``taskset -c 0,1``, shared machine at a load of
+  12-18, cold compiler cache), over the 25 minutes asked: 16 minutes go to the unmutated builds
+  of the 8 benches, and faults that change the simulation model's header rebuild the whole
+  top-level model (80-170 s). Not yet reduced. The full run predates m26's unit bench; m26 alone
+  was rerun (killed).
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).

@@ -3,7 +3,8 @@ Verification plan
 
 One transaction-level reference model in C (``dv/model``) and one top-level testbench
 (``dv/tb``), both written from the specification. Unit benches exist only for km_buf_mgr,
-km_tt_sched and km_sync_engine (their own pages), km_ing_check and km_redundancy (below). Every test is a make fragment that runs
+km_tt_sched and km_sync_engine (their own pages), km_ing_check and km_redundancy (below),
+km_rx_mac and km_phy_rx_gearbox (Mutants, below). Every test is a make fragment that runs
 through ``dv/scripts/vtest.sh`` from random initial state with assertions on.
 
 Environment
@@ -1365,6 +1366,10 @@ unit_rx_mac             bench    km_rx_mac at 10G against the receive error tabl
                                  bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS;
                                  per frame the rx event's octets and its one error, the
                                  delivered bytes and flags; FCS by zlib
+unit_phy_rx_gearbox     bench    km_phy_rx_gearbox: 200 GMII/MII frames of 1-80 bytes under
+                                 random input gaps and output holds; every word against the
+                                 XGMII layout (start word, bytes from lane 0, /T/, /I/ control
+                                 characters above it)
 tb_reg_reset            bench    every register with a reset value in the register map read
                                  before programming, then TIME_LO and TIME_HI (0)
 tb_tx_free_by_edge_1g   bench    free-by words at the dmin edge (736 ns): one 1 ns late on ch0
@@ -1375,3 +1380,47 @@ tb_commit_count         bench    dispatch and acceptance count words of NUM_SCHE
                                  NUM_ACC + 1 on one channel refused with codes 2 and 5; fails,
                                  known issue
 ======================  =======  ==========================================================
+
+Results of the full run (``taskset -c 0,1``, cold cache, 35 min 38 s; m26 with its unit bench rerun
+alone):
+
+====  ========  =================================  ========================  ======================
+id    kind      line                               test                      verdict
+====  ========  =================================  ========================  ======================
+m01   control   buf/km_buf_rd.sv:100               unit_buf_mgr              killed
+m02   control   buf/km_buf_vltab.sv:143            unit_buf_mgr              killed
+m03   control   stats/km_stats_port.sv:181         tb_be_loop                killed
+m04   control   host/km_host_commit.sv:200         tb_tx_free_by_edge_1g     killed
+m05   control   phy/km_phy_tx_gearbox.sv:60        tb_pcap                   waived
+m06   control   phy/km_phy_byte_tx.sv:144          tb_pcap                   killed
+m07   control   host/km_host_commit.sv:694         tb_tx_free_by_edge_1g     waived
+m08   control   rx/km_redundancy.sv:275            unit_redundancy           killed
+m09   control   time/km_sync_eval.sv:47            unit_sync_engine          killed
+m10   control   rx/km_red_vltab.sv:64              unit_redundancy           killed
+m11   control   rx/km_ing_vltab.sv:140             tb_rx_frag                killed
+m12   control   time/km_sync_eval.sv:66            unit_sync_engine          killed
+m13   control   host/km_host_regs.sv:461           tb_pcap                   killed
+m14   control   phy/km_phy_xgmii_tx.sv:115         eqy                       equivalent (eqy)
+m15   control   host/km_host_commit.sv:278         tb_tx_free_by_edge_1g     killed
+m16   data      phy/km_phy_rx_mux.sv:129           tb_be_loop                killed
+m17   data      buf/km_buf_rxw.sv:174              unit_buf_mgr              killed
+m18   data      host/km_host_regs.sv:220           tb_reg_reset              killed
+m19   data      time/km_sync_select.sv:256         unit_sync_engine_flight   killed
+m20   data      time/km_sync_select.sv:249         unit_sync_engine          killed
+m21   data      host/km_host_regs.sv:271           tb_tx_free_by_edge_1g     killed
+m22   data      buf/km_buf_settle.sv:369           unit_buf_mgr              killed
+m23   data      host/km_host_regs.sv:93            tb_reg_reset              killed
+m24   data      buf/km_buf_txw.sv:237              eqy                       equivalent (eqy, 3 sets)
+m25   data      mac/km_rx_mac.sv:223               unit_rx_mac               killed
+m26   data      phy/km_phy_rx_gearbox.sv:64        unit_phy_rx_gearbox       killed (rerun alone)
+m27   data      host/km_host_imgchk.sv:276         tb_tx_free_by_edge_1g     killed
+m28   data      sched/km_sch_pcf_tx.sv:75          unit_tt_sched             killed
+m29   data      time/km_sync_select.sv:66          unit_sync_engine          killed
+m30   data      stats/km_stats_port.sv:178         tb_be_loop                killed
+k1    control   mac/km_rx_mac.sv:241               unit_rx_mac               killed
+====  ========  =================================  ========================  ======================
+
+Control 15, datapath 15 as drawn (the draw's own split: a line counts as control on a
+condition, compare, case or select, or a valid, ready, enable, state or counter target). The
+two waivers and their reasons are in the table; m14 (case selector state_nxt for state_q, read
+after its default) and m24 (the writer's unused VL words set to ones) are proved equivalent.

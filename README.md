@@ -63,11 +63,11 @@ What is not built or not yet met is in `doc/known_issues.rst`.
 
 ## Build and test
 
-Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with scapy, tshark
+Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, ccache, Python 3 with scapy, tshark
 and zlib; `.ci/run` installs the missing packages and runs the test command:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 - `make lint`: Verilator -Wall and slang on both configurations, with the checkers.
@@ -75,6 +75,9 @@ make lint test elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
+- `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a
+  copy under `build/mutants` and run against its test (or proved equivalent with eqy); fails on
+  an unwaived survivor. Needs ccache and eqy.
 - `make formal`: SymbiYosys proofs of three control blocks (not part of the CI command).
 - `make synth`: bench configuration through Yosys and OpenROAD timing on ASAP7 (not part of CI).
 
@@ -102,6 +105,13 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
+`make mutants` (31 rows: 30 drawn faults and the fragment rule), once in full under
+`taskset -c 0,1` from an empty `build/mutants` (cold compiler cache), on the shared 8-core
+machine at a load of 12-18: 35 min 38 s, over the 25 min asked. That run: 26 killed (k1
+included), 2 proved equivalent with eqy, 2 waived, 1 survived (m26); m26 then got a unit bench
+and was rerun alone, killed (15 s). Of the 30 drawn faults: 26 killed, 2 equivalent, 2 waived. About 16 of the 35 minutes are the unmutated builds of the 8 benches with the cache
+empty; a mutant rebuild takes 5-20 s, or 80-170 s when the fault changes the model's header.
+Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
 `make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
 prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
 two blocks' tasks and the synthesis figures above come from the previous RTL (about 793,000
