@@ -11,7 +11,7 @@ TESTS :=
 COVERAGE ?= 0
 export COVERAGE
 
-.PHONY: all lint test coverage elab synth pnr clean
+.PHONY: all lint test coverage elab synth pnr mutants clean
 all: lint test elab
 
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
@@ -57,6 +57,11 @@ test:
 	@$(MAKE) --no-print-directory -k $(addprefix run_,$(filter $(TESTS_FIRST),$(TESTS))); true
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter-out $(TESTS_FIRST),$(TESTS))); true
 	@dv/scripts/summary.sh $(BUILD) $(TESTS)
+
+# ---------------------------------------------------------------- mutants
+# the deliberate faults of dv/mutants/mutants.tsv, each on a copy under build/mutants
+mutants:
+	dv/scripts/mutants.sh
 
 # ---------------------------------------------------------------- coverage
 # after make COVERAGE=1 test: merges every test's build/<test>/coverage.dat, reports the RTL line

@@ -10,12 +10,21 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-None on the last run of the listed tests; the last full run is in the README.
+* tb_commit_count (new, seed 79): images whose dispatch or acceptance count word is one past
+  the table (33 on the bench) are refused with code 4 at entry 1 and code 7 at entry 0, where
+  the register map gives codes 2 and 5 with the channel. The dispatch and acceptance count
+  words clamp a written value to NUM_SCHED / NUM_ACC (km_sch_walk, km_ing_acc), so the
+  controller's count check never sees the host's count and walks stale entries instead; with
+  stale entries that happen to pass, such an image would be armed. Codes 2 and 5 are
+  unreachable from the host.
+* tb_tx_free_by_edge (new, seed 82): at 10 Gbit/s a SHUFFLE entry's RESERVE free-by word 1 ns
+  later than ``H[k+1] - dmin`` with dmin the specification's 74 ns (92 bytes) is accepted and
+  armed; km_host_imgchk uses 73 ns. At 1 Gbit/s (736 ns in both) tb_tx_free_by_edge_1g passes:
+  the same word refused with code 15 at its entry, the exact one accepted.
 
 Not built or not run
 --------------------
 
-* CI target ``mutants`` (30 one-line faults) does not exist yet.
 * ``make COVERAGE=1 test`` runs take 1.6-1.9 times the CPU time of plain runs (tb_be_loop 4.6 /
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
@@ -26,6 +35,18 @@ Not built or not run
   requirements add to ``make pnr``, are not built. The whole top is not laid out.
 * ``make synth`` ran on the flight configuration only; ``make synth CFG=bench`` was not run on
   this RTL.
+* Mutants waived (``dv/mutants/mutants.tsv``): m05, the transmit gearbox's byte count one low
+  (no test times a lower frame's decision to the PHY cycle where the fill is one word low), and
+  m07, the commit controller's error code of a walk error (reachable only by a table-bus
+  time-out or a count word the registers clamp, see tb_commit_count).
+* ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
+  (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
+  20, 100; the generator now writes 17, 21, 101). The committed cases were kept.
+* ``make mutants`` took 35 min 38 s on 2 cores (``taskset -c 0,1``, shared machine at a load of
+  12-18, cold compiler cache), over the 25 minutes asked: 16 minutes go to the unmutated builds
+  of the 8 benches, and faults that change the simulation model's header rebuild the whole
+  top-level model (80-170 s). Not yet reduced. The full run predates m26's unit bench; m26 alone
+  was rerun (killed).
 * CI time on 2 cores: ``.ci/run`` under ``taskset -c 0,1`` on a clean clone of a commit just before
   the final one had finished 66 of its 116 tests after 49 minutes when the work stopped; at
   that rate the whole run takes about 100 minutes, over the 90 minutes allowed on a 2-core

@@ -28,7 +28,7 @@ if [ -x "$bin" ] && [ "$(cat "$obj/stamp" 2>/dev/null)" = "$stamp" ] &&
    [ -z "$(find rtl dv include -newer "$bin" -type f -not -path 'dv/tests/*' -not -name '*.py' -not -name '*.pyc' -not -name '*.mk' -not -name '*.rst' 2>/dev/null | head -n1)" ]; then
   echo "reusing $bin" > "$out/build.log"
 elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
-     -O2 -j 2 "${optargs[@]}" --top-module "$top" -Mdir "$obj" "${covargs[@]}" "${vargs[@]}" \
+     -O2 -j 2 "${optargs[@]}" --top-module "$top" -Mdir "$obj" ${VTEST_VFLAGS:-} "${covargs[@]}" "${vargs[@]}" \
      -o "V$top" > "$out/build.log" 2>&1; then
   echo "FAIL build" > "$out/result"; rm -f "$obj/stamp"; tail -n 30 "$out/build.log"; exit 1
 else
@@ -43,7 +43,7 @@ rseed=$(printf '%s\n' "${pargs[@]}" | sed -n 's/^+seed=\([0-9]*\)$/\1/p' | tail 
 for p in "$out"/*.pcap; do [ -e "$p" ] && rm -f "$p" "${p%.pcap}.txt"; done  # no stale capture is checked
 echo "random initial state: +verilator+rand+reset+2 +verilator+seed+$rseed" > "$out/run.log"
 /usr/bin/time -f "run cpu %U s user, %S s sys, %M kB" -o "$out/time.cpu" \
-  timeout 1800 "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${covrun[@]}" "${pargs[@]}" >> "$out/run.log" 2>&1
+  timeout "${VTEST_TIMEOUT:-1800}" "$bin" +verilator+rand+reset+2 +verilator+seed+$rseed "${covrun[@]}" "${pargs[@]}" >> "$out/run.log" 2>&1
 rc=$?
 t_ran=$SECONDS
 # every capture the run wrote is decoded by tshark, one call per file; no tshark is a failure

@@ -63,11 +63,12 @@ What is not built or not yet met is in `doc/known_issues.rst`.
 
 ## Build and test
 
-Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 3 with scapy, tshark
+Needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, ccache, Python 3 with scapy, tshark
 and zlib; `.ci/run` installs the missing packages and runs the test command:
 
 ```
 make COVERAGE=1 lint test coverage formal elab
+make COVERAGE=0 mutants
 ```
 
 - `make lint`: Verilator -Wall and slang on both configurations, with the checkers, and on the
@@ -76,6 +77,9 @@ make COVERAGE=1 lint test coverage formal elab
   assertions on; prints `test: N passed, N failed` and the measured figures.
 - `make elab`: Yosys elaborates the whole design of both configurations and fails on a latch,
   combinational loop, undriven or multiply driven net.
+- `make mutants`: the deliberate one-line faults of `dv/mutants/mutants.tsv`, each applied to a
+  copy under `build/mutants` and run against its test (or proved equivalent with eqy); fails on
+  an unwaived survivor. Needs ccache and eqy.
 - `make COVERAGE=1 test coverage`: the same tests built once with Verilator line and
   cover-property coverage, then `make coverage` merges every test's `build/<test>/coverage.dat`
   and reports the RTL line and branch figures, the exclusions (`dv/coverage_waivers.txt`) and
@@ -183,3 +187,10 @@ then did not drive the commit's new `old_busy_i`; with the harness driving it, h
 cover pass in 3 s each (`make formal_host_commit.prove formal_host_commit.cover`). The synthesis figures come from one `make synth` run of the flight configuration
 on this RTL: the flow's synthesis took 40 min 23 s with a peak of 4.2 GB, the timing run 15 min
 55 s with 4.5 GB; the bench configuration (`CFG=bench`) was not synthesized this time.
+`make mutants` (31 rows: 30 drawn faults and the fragment rule), once in full under
+`taskset -c 0,1` from an empty `build/mutants` (cold compiler cache), on the shared 8-core
+machine at a load of 12-18: 35 min 38 s, over the 25 min asked. That run: 26 killed (k1
+included), 2 proved equivalent with eqy, 2 waived, 1 survived (m26); m26 then got a unit bench
+and was rerun alone, killed (15 s). Of the 30 drawn faults: 26 killed, 2 equivalent, 2 waived. About 16 of the 35 minutes are the unmutated builds of the 8 benches with the cache
+empty; a mutant rebuild takes 5-20 s, or 80-170 s when the fault changes the model's header.
+Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
