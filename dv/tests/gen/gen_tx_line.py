@@ -27,6 +27,20 @@ class ResvCase(Case):
         super().load_be(mask, PEER_HEX, lo, hi, gap, end)
 
 
+
+def tt_entries_both_banks(c, entries):
+    """One TT VL per (offset, mode) entry on both channels, the same in the initial tables and
+    in bank 1."""
+    for i in range(len(entries)):
+        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
+    for bank in (None, "1"):
+        if bank:
+            c.lines.append(f"bank {bank}")
+        for i, (off, mode) in enumerate(entries):
+            for ch in range(2):
+                c.disp(ch, off + 40 * ch, 1 + i, mode)
+    c.lines.append("bank -")
+
 def setup(c, rate, cc, lead):
     common_regs(c, [rate, rate], ic_dur=cc)
     c.peer("es", 3, PEER)
@@ -230,19 +244,8 @@ def gen_lead():
     cc = 400000
     setup(c, "100M", cc, 130000)
     c.reg("commit_lead", 200000)
-    offsets = [(150000, "reserve"), (300000, "reserve"), (320000, "shuffle"), (340000, "reserve")]
-
-    def tables():
-        for i, (off, mode) in enumerate(offsets):
-            for ch in range(2):
-                c.disp(ch, off + 40 * ch, 1 + i, mode)
-
-    for i in range(len(offsets)):
-        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
-    tables()
-    c.lines.append("bank 1")
-    tables()
-    c.lines.append("bank -")
+    tt_entries_both_banks(c, [(150000, "reserve"), (300000, "reserve"), (320000, "shuffle"),
+                              (340000, "reserve")])
     c.lines.append(f"commit {2 * cc + 20000} 1 4 ok")
     cycles = 7
     end = cycles * cc
@@ -350,18 +353,7 @@ def gen_free_by_edge(name, rate):
     setup(c, rate, cc, lead)
     c.reg("commit_lead", 40000)
     entries = [(20000, "shuffle"), (30000, "reserve"), (60000, "shuffle"), (70000, "reserve")]
-
-    def tables():
-        for i, (off, mode) in enumerate(entries):
-            for ch in range(2):
-                c.disp(ch, off + 40 * ch, 1 + i, mode)
-
-    for i in range(len(entries)):
-        c.vl(1 + i, 0x0100 + 1 + i, "tt", mask=3, mfs=64)
-    tables()
-    c.lines.append("bank 1")
-    tables()
-    c.lines.append("bank -")
+    tt_entries_both_banks(c, entries)
     c.lines.append("commit 10000 1 2 nextoff0:0:1")
     c.lines.append(f"commit {cc + 10000} 1 3 nextoff1:2:1")
     c.lines.append(f"commit {2 * cc + 10000} 1 4 ok")
