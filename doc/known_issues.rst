@@ -70,11 +70,10 @@ Not built or not run
 * ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
   (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
   20, 100; the generator now writes 17, 21, 101). The committed cases were kept.
-* ``make mutants`` took 35 min 38 s on 2 cores (``taskset -c 0,1``, shared machine at a load of
-  12-18, cold compiler cache), over the 25 minutes asked: 16 minutes go to the unmutated builds
-  of the 8 benches, and faults that change the simulation model's header rebuild the whole
-  top-level model (80-170 s). Not yet reduced. The full run predates m26's unit bench; m26 alone
-  was rerun (killed).
+* ``make mutants`` took 28 min 30 s on 2 cores (``taskset -c 0,1``, shared machine at a load of
+  11-14, cold compiler cache), over the 25 minutes asked: about 10 minutes go to the unmutated
+  builds of the 9 benches, and the 5 faults that change the simulation model's header rebuild
+  every file that includes it (about 100 s each). Not yet reduced.
 * ``make pnr`` (place and route of the smallest configuration, netlist simulation from X): not
   built. ``make synth`` ran once on the bench configuration; its timing is before placement,
   without wires, data pins only (see README).

@@ -1381,8 +1381,8 @@ tb_commit_count         bench    dispatch and acceptance count words of NUM_SCHE
                                  known issue
 ======================  =======  ==========================================================
 
-Results of the full run (``taskset -c 0,1``, cold cache, 35 min 38 s; m26 with its unit bench rerun
-alone):
+Results of the last full run (``taskset -c 0,1``, cold cache, 28 min 30 s; the run before,
+35 min 38 s, had m26 surviving tb_pcap, which then got unit_phy_rx_gearbox):
 
 ====  ========  =================================  ========================  ======================
 id    kind      line                               test                      verdict
@@ -1412,7 +1412,7 @@ m22   data      buf/km_buf_settle.sv:369           unit_buf_mgr              kil
 m23   data      host/km_host_regs.sv:93            tb_reg_reset              killed
 m24   data      buf/km_buf_txw.sv:237              eqy                       equivalent (eqy, 3 sets)
 m25   data      mac/km_rx_mac.sv:223               unit_rx_mac               killed
-m26   data      phy/km_phy_rx_gearbox.sv:64        unit_phy_rx_gearbox       killed (rerun alone)
+m26   data      phy/km_phy_rx_gearbox.sv:64        unit_phy_rx_gearbox       killed
 m27   data      host/km_host_imgchk.sv:276         tb_tx_free_by_edge_1g     killed
 m28   data      sched/km_sch_pcf_tx.sv:75          unit_tt_sched             killed
 m29   data      time/km_sync_select.sv:66          unit_sync_engine          killed

@@ -105,12 +105,13 @@ at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_comm
 in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
 slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
 100 min projected, over the 90 min allowed): see the known issues.
-`make mutants` (31 rows: 30 drawn faults and the fragment rule), once in full under
-`taskset -c 0,1` from an empty `build/mutants` (cold compiler cache), on the shared 8-core
-machine at a load of 12-18: 35 min 38 s, over the 25 min asked. That run: 26 killed (k1
-included), 2 proved equivalent with eqy, 2 waived, 1 survived (m26); m26 then got a unit bench
-and was rerun alone, killed (15 s). Of the 30 drawn faults: 26 killed, 2 equivalent, 2 waived. About 16 of the 35 minutes are the unmutated builds of the 8 benches with the cache
-empty; a mutant rebuild takes 5-20 s, or 80-170 s when the fault changes the model's header.
+`make mutants` (31 rows: 30 drawn faults and the fragment rule), in full under `taskset -c 0,1`
+from an empty `build/mutants` (cold compiler cache) on the shared 8-core machine (load 11-14):
+28 min 30 s, over the 25 min asked; it passes: of the 30 drawn faults 26 killed, 2 proved
+equivalent with eqy, 2 waived; k1 killed. An earlier full run (load 12-18, 35 min 38 s) had m26
+surviving, which then got its unit bench. About 10 of the 28 minutes are the unmutated builds
+of the 9 benches with the cache empty; a mutant rebuild takes 3-30 s, or about 100 s when the
+fault changes the simulation model's header (5 of 29).
 Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
 `make formal` and `make synth` were not rerun on this RTL: of `make formal`, the sch_held
 prove_rest and cover tasks pass and prove_order was stopped undecided (known issues); the other
