@@ -29,8 +29,12 @@ Not built or not run
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
 * ``make pnr`` runs one bench unit at a time (README, Place and route); this round laid out
-  only the smallest units (table there), the others are not run: km_host_if (32,171 cells
-  synthesized alone) and km_sync_engine (49,016) for time, the rest not even synthesized alone.
+  only the smallest units (table there). km_host_if (32,171 cells synthesized alone) was
+  stopped in detailed routing, 21 minutes in, when the machine's free memory fell below 4 GB
+  beside a CI run: global routing had no overflow (37,018 nets, WC setup slack +346 ps on
+  estimated parasitics), but the detailed router held 9.8 GB halfway through its first pass
+  (km_phy_if peaked at 6.3 GB), so it needs a machine with more than 10 GB to spare. Not run:
+  km_sync_engine (49,016) for time, the rest not even synthesized alone.
   The synthesized netlist's top-level test and the from-X reset check in Icarus, which the
   requirements add to ``make pnr``, are not built. The whole top is not laid out.
 * ``make synth`` ran on the flight configuration only; ``make synth CFG=bench`` was not run on
