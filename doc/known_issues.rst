@@ -50,13 +50,14 @@ Not built or not run
   11-14, cold compiler cache), over the 25 minutes asked: about 10 minutes go to the unmutated
   builds of the 9 benches, and the 5 faults that change the simulation model's header rebuild
   every file that includes it (about 100 s each). Not yet reduced.
-* CI time on 2 cores: ``.ci/run`` under ``taskset -c 0,1`` on a clean clone of a commit just before
-  the final one had finished 66 of its 116 tests after 49 minutes when the work stopped; at
-  that rate the whole run takes about 100 minutes, over the 90 minutes allowed on a 2-core
-  machine (6 cores: 30 min 43 s). The cause is this round's tests: the 21 synchronization tests
-  (about 33 CPU-minutes), the transmit line and launch tests (about 40) and the commit-load
-  tests (15-25). Not yet reduced (shorter runs of the tests that need no 100-cycle figure, or
-  shared cases, would be the way).
+* CI time on 2 cores, not met and not measured on this RTL: the 8-core ``.ci/run`` of this RTL
+  spent 89.5 CPU-minutes in test runs (built with coverage, which costs 1.6-1.9 times a plain
+  run), and its builds roughly 30-40 more; ``make formal`` takes 4 min and ``make mutants``
+  28 min 30 s on 2 cores. Estimated whole on 2 cores: about 105 minutes, over the 90 allowed
+  (under CI's 120). Largest runs: tb_tx_tt_1g 295 s, tb_commit_load_flight 249 s,
+  tb_tx_resv_mix_100m 199 s, tb_commit_load 134 s. Not reduced this round (shorter runs where
+  no target needs the length, shared builds of the mutant copies, a plain instead of a
+  coverage build of the longest measurement tests would be the ways).
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every

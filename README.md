@@ -137,34 +137,35 @@ named) and `make synth`. Targets are the requirements' figures.
 
 | figure | measured | target | where |
 |---|---|---|---|
-| TT start of frame against its scheduled time, XGMII, media reservation, 1,518-byte RC and 1,514-byte BE frames in the mix, 98.3 % of the line offered (94.6 % busy; the offered load is compared since this round) | 3.3 ns worst over 10,240 frames (the test fails below 10,000) | 16 ns | `make test`, tb_tx_tt_10g |
+| TT start of frame against its scheduled time, XGMII, media reservation, 1,518-byte RC and 1,514-byte BE frames in the mix, 98.3 % of the line offered (94.6 % busy; the test fails below 90 % offered) | 4.1 ns worst over 10,240 frames (the test fails below 10,000; 3.3 ns before held frames took lane 4) | 16 ns | `make test`, tb_tx_tt_10g |
 | same on GMII (98.2 % offered, 83.8 % busy) | 4.5 ns worst over 10,240 frames | 24 ns | `make test`, tb_tx_tt_1g |
-| RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.9 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
+| RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.3 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, two peer SMs, clk_core at +100 ppm | 2.5 ns | 40 ns | `make test`, tb_sync_sc |
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
-| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 93.2 % and 92.2 %; flight: 22 of 22 (target 20), load 91.7–92.7 %, passing with the scapy-template load (the late TT frame of the earlier stimulus is not provoked, known issues) | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
+| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 91.8 % and 92.6 %; flight: 22 of 22 (target 20), load 91.7–92.7 % | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | flight synthesis: standard cells, macros, cell area (LEF footprints) | 761,746 cells, 757 macros; 105,754 µm² standard cells + 298,870 µm² macros | – | `make synth` |
 | worst slack, flight, after synthesis (high-fanout nets buffered, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +166.7 / +39.6 / +1,105.8 / −17.6 ps (the hold figure: flop to a fakeram write-data pin before any hold repair, see known issues) | ≥ 0 | `make synth` |
 
 ### Coverage
 
-`make COVERAGE=1 test coverage` (115 tests, one run, bench and flight, unit and top-level;
-`build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
+`make COVERAGE=1 test coverage` in the final CI run (137 tests, bench and flight, unit and
+top-level; `build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
 
 | figure | measured | target |
 |---|---|---|
-| RTL line points | 97.4 % (1,566 of 1,607) | 90 % |
-| RTL branch points (decision arms) | 96.6 % (2,970 of 3,075) | 90 % |
-| SVA cover properties | 42 of 44 hit | all |
-| model cover points (receive and writer verdicts, classes seen per channel) | 33 of 39 hit | all |
+| RTL line points | 97.1 % (1,599 of 1,646) | 90 % |
+| RTL branch points (decision arms) | 96.8 % (3,049 of 3,151) | 90 % |
+| SVA cover properties (checkers and the formal blocks' random runs) | 56 of 59 hit | all |
+| model cover points (receive and writer verdicts, classes seen per channel) | 35 of 39 hit | all |
 
-Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (197 points, assertion-only)
+Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (208 points, assertion-only)
 and six constant functions in four files, run only at elaboration (14 points). Missed, all
 listed in `doc/known_issues.rst`: `km_rc_shaper_chk.c_drop`, `km_rc_shaper_chk.c_no_credit`,
-`model.tx.bad_class`, `model.tx.disabled`, `model.tx.mfs`, `model.tx.too_long`,
-`model.tx.no_chan`, `model.seen.ch2.pcf`; the largest uncovered areas are listed there too.
+`km_host_tbus_fv.c_late_ack_past_limit` (reached by the formal cover task only),
+`model.tx.disabled`, `model.tx.too_long`, `model.tx.no_chan`, `model.seen.ch2.pcf`; the
+largest uncovered areas are listed there too.
 
 Cost of the instrumentation, measured on the shared 8-core machine under load (plain /
 coverage): bench top-level build 203 / 179 s (1,088 s before the run-once C++ went to -O0),
@@ -174,17 +175,19 @@ unit_tt_sched build 270 / 304 s; run CPU tb_be_loop 4.6 / 7.4 s, tb_commit_move_
 CI target), which adds to the 2-core time (known issues); the whole `make COVERAGE=1 test`
 took 1 h 57 min with `JOBS=3` on the loaded machine.
 
-`.ci/run` (`make lint test elab`) on a clean clone of the final RTL with an empty HOME, on 6 of
-the 8 cores (`taskset -c 2-7`): 30 min 43 s, 116 tests: 108 passed, 4 failed, 3 known failures. Of the
-4, tb_tx_free_by_check (a commit code renumbered) and unit_ing_check_flight (its reset began low
-at time 0) were fixed and rerun to a pass; tb_tx_resv_mix_10g and tb_tx_bag_commit are listed
-in `dv/known_failures.txt` with their reasons. A 2-core run (`taskset -c 0,1`) of a
-slightly earlier commit had done 66 of 116 tests after 49 min when the work stopped (about
-100 min projected, over the 90 min allowed): see the known issues.
-`make formal` on this RTL on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load
-average 12 on 8 cores), 13 tasks, 12 PASS and formal_host_commit.prove UNKNOWN, whose harness
-then did not drive the commit's new `old_busy_i`; with the harness driving it, host_commit prove and
-cover pass in 3 s each (`make formal_host_commit.prove formal_host_commit.cover`). The synthesis figures come from one `make synth` run of the flight configuration
+`.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`) on
+a clean clone of the final RTL with an empty HOME, on the 8-core machine (commit 07c05c6; only documents changed after it): passed in 61 min 16 s.
+`make test` 135 passed, 0 failed, 2 known failures (tb_commit_count, tb_tx_free_by_edge);
+`make coverage` PASS, line 97.1 %, branch 96.8 %; `make formal` 13 of 13 tasks; `make elab` clean on
+both configurations; `make mutants` 27 killed (k1 included), 2 equivalent, 2 waived, 0 survived, in
+32 min of that run.
+A 2-core run was not measured on this RTL. From that run's CPU times: the tests' runs took
+89.5 CPU-minutes with coverage and their builds roughly 30-40 more, so `make test` alone comes
+to about an hour on 2 cores; with lint, coverage, formal (4 min on 2 cores), elab and mutants
+(28 min 30 s on 2 cores) the whole is about 105 minutes, over the 90 allowed (known issues).
+`make formal` on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load average 12 on 8
+cores), 13 tasks, on the RTL just before the commit harness drove `old_busy_i` (then 12 PASS,
+host_commit prove UNKNOWN); in the final CI run all 13 tasks pass. The synthesis figures come from one `make synth` run of the flight configuration
 on this RTL: the flow's synthesis took 40 min 23 s with a peak of 4.2 GB, the timing run 15 min
 55 s with 4.5 GB; the bench configuration (`CFG=bench`) was not synthesized this time.
 `make mutants` (31 rows: 30 drawn faults and the fragment rule), in full under `taskset -c 0,1`
