@@ -564,5 +564,38 @@ package km_pkg;
     return e;
   endfunction
 
+  // ---------------------------------------------------------------- shared receive VL table
+  // One km_ing_vltab serves every channel's ingress in fixed slots (doc/units/ram.rst): a
+  // request at s0 of a VL frame, its fields back a fixed VLT_LAT cycles later.
+  localparam int VLT_LAT = 2 * NUM_CH + 2;
+
+  // VL receive fields of one bank, as a lookup returns them
+  typedef struct packed {
+    logic        valid;       // FLAGS word written and VLF_VALID set
+    logic        rx_en;
+    km_class_e   cls;
+    logic        integrity;
+    km_vl_id_t   vl_id;
+    km_len_t     mfs;
+    logic [7:0]  mcfl;
+    logic [31:0] bag;
+    logic [31:0] jitter_tol;
+  } km_vl_rx_t;
+
+  // a lookup: the VL and the bank state sampled at s0, so the answer is what s0 would have read
+  typedef struct packed {
+    logic       vld;
+    km_vl_idx_t idx;
+    logic       active;
+    logic       transition;
+  } km_vlt_req_t;
+
+  // its answer: the fields of the active bank and, during TRANSITION, of the old one
+  typedef struct packed {
+    logic      vld;
+    km_vl_rx_t act;
+    km_vl_rx_t old;
+  } km_vlt_rsp_t;
+
   /* verilator lint_on UNUSEDPARAM */
 endpackage

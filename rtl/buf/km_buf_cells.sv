@@ -381,6 +381,7 @@ module km_buf_cells
       .wen  (lnk_wen),
       .waddr(lnk_waddr),
       .wdata(lnk_wdata),
+      .wmask('1),
       .ren  (lnk_ren),
       .raddr(lnk_raddr),
       .rdata(lnk_rdata)
@@ -490,6 +491,7 @@ module km_buf_cells
       .wen  (dsc_wen),
       .waddr(dsc_waddr),
       .wdata(dsc_wdata),
+      .wmask('1),
       .ren  (dsc_ren),
       .raddr(dsc_raddr),
       .rdata(dsc_rdata)

@@ -70,6 +70,7 @@ module km_buf_lq
       .wen  (ram_wen),
       .waddr(ram_waddr),
       .wdata(ram_wdata),
+      .wmask('1),
       .ren  (op_acc && (op_i == LQ_POP) && (cnt_q[op_q_i] > km_cell_cnt_t'(1))),
       .raddr(head_q[op_q_i]),
       .rdata(ram_rdata)

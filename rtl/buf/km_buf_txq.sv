@@ -304,6 +304,7 @@ module km_buf_txq
       .wen  (row_wen),
       .waddr((ring_state_q == R_INIT) ? init_idx_q : ring_vl_q),
       .wdata(row_wr),
+      .wmask('1),
       .ren  (ring_issue),
       .raddr(ring_vl_sel),
       .rdata(row_rd)

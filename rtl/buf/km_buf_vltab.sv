@@ -166,6 +166,7 @@ module km_buf_vltab
           .wen  (vl_wen && vl_wsel[b][w]),
           .waddr(vl_waddr),
           .wdata(vl_wdata),
+          .wmask('1),
           .ren  (vl_ren),
           .raddr(vl_raddr),
           .rdata(vl_rdata[b][w])
@@ -291,6 +292,7 @@ module km_buf_vltab
       .wen  (init_q || sn_busy_q),
       .waddr(init_q ? init_idx_q : sn_vl_q),
       .wdata(init_q ? '0 : sn_next),
+      .wmask('1),
       .ren  (|sn_gnt),
       .raddr(sn_gnt[1] ? sn_vl_i[1] : sn_vl_i[0]),
       .rdata(sn_rdata)

@@ -43,6 +43,7 @@ module km_host_if
     input  logic                         buf_host_init_done_i,    // tables cleared after reset
     input  logic                         buf_host_settle_busy_i,  // commit settle pass runs
     input  logic                         sch_host_old_busy_i,     // retired-bank TT entry held
+    input  logic                         vlt_host_old_busy_i,     // VL lookup queued on a retired bank
     // status
     input  km_time_t                     time_all_time_i,
     input  km_sync_status_t              sync_all_status_i,
@@ -197,7 +198,7 @@ module km_host_if
       .tb_timeout_i   (cmt_tb_timeout),
       .tb_rdata_i     (cmt_tb_rdata),
       .settle_busy_i  (buf_host_settle_busy_i),
-      .old_busy_i     (sch_host_old_busy_i),
+      .old_busy_i     (sch_host_old_busy_i || vlt_host_old_busy_i),
       .bank_o         (host_all_bank_o),
       .shadow_locked_o(shadow_locked),
       .status_o       (commit_status),

@@ -9,6 +9,7 @@ module km_ram_1r1w #(
     input  logic             wen,
     input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
+    input  logic [WIDTH-1:0] wmask,  // bit write mask: only bits set here are written
     input  logic             ren,
     input  logic [   AW-1:0] raddr,
     output logic [WIDTH-1:0] rdata   // valid the cycle after ren; same-address write gives old data
@@ -32,6 +33,7 @@ module km_ram_1r1w #(
         .wen  (wen),
         .waddr(waddr),
         .wdata(wdata),
+        .wmask(wmask),
         .ren  (ren),
         .raddr(raddr),
         .rdata(rdata)
@@ -49,7 +51,9 @@ module km_ram_1r1w #(
 
     always_ff @(posedge clk) begin
       if (wen) begin
-        mem_q[waddr] <= wdata;
+        for (int b = 0; b < WIDTH; b++) begin
+          if (wmask[b]) mem_q[waddr][b] <= wdata[b];
+        end
       end
     end
 

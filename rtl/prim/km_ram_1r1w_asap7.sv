@@ -11,6 +11,7 @@ module km_ram_1r1w_asap7 #(
     input  logic             wen,
     input  logic [   AW-1:0] waddr,
     input  logic [WIDTH-1:0] wdata,
+    input  logic [WIDTH-1:0] wmask,
     input  logic             ren,
     input  logic [   AW-1:0] raddr,
     output logic [WIDTH-1:0] rdata
@@ -97,7 +98,9 @@ module km_ram_1r1w_asap7 #(
     assign rrow = '0;
   end
 
+  logic [PAD_W-1:0] wmask_pad;
   assign wdata_pad = PAD_W'(wdata);
+  assign wmask_pad = PAD_W'(wmask);
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic tile_wen;
@@ -107,12 +110,14 @@ module km_ram_1r1w_asap7 #(
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [M_WIDTH-1:0] tile_wdata;
+      logic [M_WIDTH-1:0] tile_wmask;
       logic [M_WIDTH-1:0] tile_rdata;
 
       assign tile_wdata = wdata_pad[c*M_WIDTH+:M_WIDTH];
+      assign tile_wmask = wmask_pad[c*M_WIDTH+:M_WIDTH];
       assign row_rdata[r][c*M_WIDTH+:M_WIDTH] = tile_rdata;
 
-      // Both ports on the one core clock; full word writes, so the mask is all ones.
+      // Both ports on the one core clock; the user's bit mask goes to the macro's.
       case (MACRO)
         FAKEREGFILE_32X46: begin : g_m
           fakeregfile_32x46 u_macro (
@@ -120,7 +125,7 @@ module km_ram_1r1w_asap7 #(
               .wen_in   (tile_wen),
               .waddr_in (macro_waddr),
               .wdata_in (tile_wdata),
-              .wmask_in ('1),
+              .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
               .raddr_in (macro_raddr),
@@ -133,7 +138,7 @@ module km_ram_1r1w_asap7 #(
               .wen_in   (tile_wen),
               .waddr_in (macro_waddr),
               .wdata_in (tile_wdata),
-              .wmask_in ('1),
+              .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
               .raddr_in (macro_raddr),
@@ -146,7 +151,7 @@ module km_ram_1r1w_asap7 #(
               .wen_in   (tile_wen),
               .waddr_in (macro_waddr),
               .wdata_in (tile_wdata),
-              .wmask_in ('1),
+              .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
               .raddr_in (macro_raddr),

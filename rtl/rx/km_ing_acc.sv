@@ -217,6 +217,7 @@ module km_ing_acc
       .wen  (wr_open),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata),
+      .wmask('1),
       .ren  (ram_ren),
       .raddr(ram_raddr),
       .rdata(open_rdata)
@@ -231,6 +232,7 @@ module km_ing_acc
       .wen  (wr_close),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata),
+      .wmask('1),
       .ren  (ram_ren),
       .raddr(ram_raddr),
       .rdata(close_rdata)
@@ -245,6 +247,7 @@ module km_ing_acc
       .wen  (wr_vl),
       .waddr(shadow_addr),
       .wdata(tbus_req_i.wdata[VL_W-1:0]),
+      .wmask('1),
       .ren  (ram_ren),
       .raddr(ram_raddr),
       .rdata(vl_rdata)

@@ -275,6 +275,7 @@ module km_ing_check
       .wen  (c4_upd_q || c4_psn_upd_q),
       .waddr(c4_vl_q),
       .wdata(state_wdata),
+      .wmask('1),
       .ren  (state_ren || sweep_ren),
       .raddr(state_raddr),
       .rdata(state_rdata)

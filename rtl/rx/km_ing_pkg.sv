@@ -4,18 +4,8 @@ package km_ing_pkg;
 
   typedef logic [TCMP_W-1:0] ing_tcmp_t;  // truncated time for wrap-safe compares
 
-  // VL receive fields kept by each ingress channel
-  typedef struct packed {
-    logic        valid;       // FLAGS word written and VLF_VALID set
-    logic        rx_en;
-    km_class_e   cls;
-    logic        integrity;
-    km_vl_id_t   vl_id;
-    km_len_t     mfs;
-    logic [7:0]  mcfl;
-    logic [31:0] bag;
-    logic [31:0] jitter_tol;
-  } ing_vl_t;
+  // VL receive fields kept by each ingress channel (the shared table's answer type)
+  typedef km_vl_rx_t ing_vl_t;
 
   // One acceptance window, absolute times
   typedef struct packed {

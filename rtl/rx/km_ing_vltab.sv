@@ -158,6 +158,7 @@ module km_ing_vltab
         .wen  (ram_wen_flags[b]),
         .waddr(vl_entry),
         .wdata(flags_wdata),
+        .wmask('1),
         .ren  (ram_ren[b]),
         .raddr(lookup_idx_i),
         .rdata(flags_rdata[b])
@@ -172,6 +173,7 @@ module km_ing_vltab
         .wen  (ram_wen_size[b]),
         .waddr(vl_entry),
         .wdata(size_wdata),
+        .wmask('1),
         .ren  (ram_ren[b]),
         .raddr(lookup_idx_i),
         .rdata(size_rdata[b])
@@ -186,6 +188,7 @@ module km_ing_vltab
         .wen  (ram_wen_bag[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),
+        .wmask('1),
         .ren  (ram_ren[b]),
         .raddr(lookup_idx_i),
         .rdata(bag_rdata[b])
@@ -200,6 +203,7 @@ module km_ing_vltab
         .wen  (ram_wen_jit[b]),
         .waddr(vl_entry),
         .wdata(tbus_req_i.wdata),
+        .wmask('1),
         .ren  (jit_ren[b]),
         .raddr(lookup_vld_i ? lookup_idx_i : jit_rd_addr_q[VL_W-1:0]),
         .rdata(jit_bank_rdata[b])

@@ -114,6 +114,7 @@ module km_red_vltab
         .wen  (wr_skew && (b == int'(shadow_bank))),
         .waddr(tbus_req_i.addr[3+:VL_W]),
         .wdata(tbus_req_i.wdata),
+        .wmask('1),
         .ren  (bank_ren),
         .raddr(rd_go_q ? rd_addr_q[VL_W-1:0] : lookup_idx_i),
         .rdata(skew_bank_rdata[b])

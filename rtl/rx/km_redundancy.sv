@@ -170,6 +170,7 @@ module km_redundancy
       .wen  (state_wen),
       .waddr(state_waddr),
       .wdata(state_wdata),
+      .wmask('1),
       .ren  (state_ren || sweep_ren),
       .raddr(state_ren ? rs_desc_q.vl : sweep_idx),
       .rdata(state_rdata_r1)

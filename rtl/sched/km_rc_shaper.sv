@@ -132,6 +132,7 @@ module km_rc_shaper
       .wen  (q_wen),
       .waddr(q_waddr),
       .wdata(q_wdata),
+      .wmask('1),
       .ren  (q_ren),
       .raddr(q_raddr),
       .rdata(q_rdata)
@@ -146,6 +147,7 @@ module km_rc_shaper
       .wen  (pace_wen),
       .waddr(pace_waddr),
       .wdata(pace_wdata),
+      .wmask('1),
       .ren  (pace_ren),
       .raddr(q_raddr),
       .rdata(pace_rdata)
@@ -161,6 +163,7 @@ module km_rc_shaper
       .wen  (link_wen),
       .waddr(link_waddr),
       .wdata(link_wdata),
+      .wmask('1),
       .ren  (link_ren),
       .raddr(link_raddr),
       .rdata(link_rdata)
@@ -175,6 +178,7 @@ module km_rc_shaper
       .wen  (cdesc_wen),
       .waddr(cdesc_waddr),
       .wdata(cdesc_wdata),
+      .wmask('1),
       .ren  (link_ren),
       .raddr(link_raddr),
       .rdata(cdesc_rdata)

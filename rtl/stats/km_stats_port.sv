@@ -360,6 +360,7 @@ module km_stats_port
       .wen  (wr_vld_q && !wr_oct_q),
       .waddr(evt_addr(wr_ch_q, wr_slot_q)),
       .wdata(wr_data_q[CTR_W-1:0]),
+      .wmask('1),
       .ren  (iss.vld && !iss.oct),
       .raddr(evt_addr(iss.ch, iss.slot)),
       .rdata(evt_rdata)
@@ -374,6 +375,7 @@ module km_stats_port
       .wen  (wr_vld_q && wr_oct_q),
       .waddr(oct_addr(wr_ch_q, wr_slot_q)),
       .wdata(wr_data_q),
+      .wmask('1),
       .ren  (iss.vld && iss.oct),
       .raddr(oct_addr(iss.ch, iss.slot)),
       .rdata(oct_rdata)

@@ -81,6 +81,7 @@ module km_sync_log
       .wen  (eval_vld_i),
       .waddr(wr_count_q[IDX_W-1:0]),
       .wdata(entry_wdata),
+      .wmask('1),
       .ren  (entry_hit),
       .raddr(tbus_req_i.addr[2+:IDX_W]),
       .rdata(entry_rdata)

@@ -357,6 +357,7 @@ module km_top
     .buf_host_init_done_i(buf_host_init_done),
     .buf_host_settle_busy_i(buf_host_settle_busy),
     .sch_host_old_busy_i   (|sch_host_old_busy),
+    .vlt_host_old_busy_i   (1'b0),  // the shared VL table drives it once built (units/ram.rst)
     .time_all_time_i  (time_all_time),
     .sync_all_status_i(sync_all_status),
     .all_host_irq_i   (all_host_irq)
