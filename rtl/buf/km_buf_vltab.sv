@@ -155,24 +155,32 @@ module km_buf_vltab
     end
   end
 
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
-    for (genvar w = 0; w < NUM_WORD; w++) begin : g_word
-      km_ram_1r1w #(
-          .DEPTH(NUM_VL),
-          .WIDTH(32)
-      ) u_ram (
-          .clk  (clk),
-          .rst_n(rst_n),
-          .wen  (vl_wen && vl_wsel[b][w]),
-          .waddr(vl_waddr),
-          .wdata(vl_wdata),
-          .wmask('1),
-          .ren  (vl_ren),
-          .raddr(vl_raddr),
-          .rdata(vl_rdata[b][w])
-      );
+  // Both banks' FLAGS and SIZE in one RAM word, all read at vl_raddr. A write is init (every
+  // lane at init_idx_q) or one table-bus word (one lane at tb_vl): one address per cycle.
+  logic [NUM_BANK-1:0][NUM_WORD-1:0][31:0] vl_wmask;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      for (int w = 0; w < NUM_WORD; w++) begin
+        vl_wmask[b][w] = {32{vl_wsel[b][w]}};
+      end
     end
   end
+
+  km_ram_1r1w #(
+      .DEPTH(NUM_VL),
+      .WIDTH(NUM_BANK * NUM_WORD * 32)
+  ) u_vl_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wen  (vl_wen),
+      .waddr(vl_waddr),
+      .wdata({(NUM_BANK * NUM_WORD) {vl_wdata}}),
+      .wmask(vl_wmask),
+      .ren  (vl_ren),
+      .raddr(vl_raddr),
+      .rdata(vl_rdata)
+  );
 
   assign st_rd = st_rd_req_i && !init_q && !tb_rd;
   assign st_rd_gnt_o = st_rd;

@@ -35,7 +35,8 @@ module km_ing_acc
   logic              count_hit;
   logic [       1:0] acc_word;
   logic [ADDR_W-1:0] shadow_addr;
-  logic [ CNT_W-1:0] count_q     [2];
+  logic [ CNT_W-1:0] count_q     [2];  // the walk's count, at most NUM_ACC
+  logic [      31:0] count_word_q[2];  // as the host wrote it, for the commit's count check
 
   assign acc_hit = (tbus_req_i.vld != '0) && (tbus_req_i.tbl == KM_TBL_ACC)
       && (tbus_req_i.ch == km_ch_t'(CH));
@@ -51,13 +52,18 @@ module km_ing_acc
   assign wr_close = entry_hit && tbus_req_i.we && (acc_word == 2'(WORD_CLOSE));
   assign wr_vl = entry_hit && tbus_req_i.we && (acc_word == 2'(WORD_VL));
 
+  // A count past the table is refused by the commit, which reads the word back; a bank set
+  // active without a commit still walks no further than the table.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count_q[0] <= '0;
-      count_q[1] <= '0;
+      count_q[0]      <= '0;
+      count_q[1]      <= '0;
+      count_word_q[0] <= '0;
+      count_word_q[1] <= '0;
     end else if (count_hit && tbus_req_i.we) begin
       count_q[~bank_active_i] <= (tbus_req_i.wdata > 32'(NUM_ACC)) ? CNT_W'(NUM_ACC)
           : tbus_req_i.wdata[CNT_W-1:0];
+      count_word_q[~bank_active_i] <= tbus_req_i.wdata;
     end
   end
 
@@ -110,7 +116,7 @@ module km_ing_acc
       else if (acc_hit && (tbus_req_i.we || !entry_hit)) rsp_ack_q <= tbus_req_i.vld;
       else rsp_ack_q <= '0;
       if (rd_data_q) rsp_rdata_q <= table_word;
-      else if (count_hit && !tbus_req_i.we) rsp_rdata_q <= 32'(count_q[~bank_active_i]);
+      else if (count_hit && !tbus_req_i.we) rsp_rdata_q <= count_word_q[~bank_active_i];
       else rsp_rdata_q <= '0;
     end
   end
@@ -202,55 +208,48 @@ module km_ing_acc
   assign nxt_vld_o = (walk_state_q == W_HOLD);
   assign nxt_o = nxt_q;
 
-  // ---------------------------------------------------------------- RAMs
-  logic [ADDR_W-1:0] ram_raddr;
-  logic              ram_ren;
-  assign ram_ren   = rd_issue || walk_read;
+  // ---------------------------------------------------------------- RAM
+  // One entry per word: open, close and VL are read together at one address, and a table-bus
+  // write sets one lane at shadow_addr, so one write address per cycle.
+  typedef struct packed {
+    logic [31:0] open_off;
+    logic [31:0] close_off;
+    km_vl_idx_t  vl;
+  } acc_ent_t;
+
+  acc_ent_t              ram_wdata;
+  acc_ent_t              ram_wmask;
+  acc_ent_t              ram_rdata;
+  logic                  ram_wen;
+  logic     [ADDR_W-1:0] ram_raddr;
+  logic                  ram_ren;
+  assign ram_ren = rd_issue || walk_read;
   assign ram_raddr = rd_issue ? rd_addr_q : {walk_bank_q, walk_idx_q};
+  assign ram_wen = wr_open || wr_close || wr_vl;
+  assign ram_wdata = '{
+          open_off: tbus_req_i.wdata,
+          close_off: tbus_req_i.wdata,
+          vl: tbus_req_i.wdata[VL_W-1:0]
+      };
+  assign ram_wmask = '{open_off: {32{wr_open}}, close_off: {32{wr_close}}, vl: {VL_W{wr_vl}}};
 
   km_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(32)
-  ) u_open_ram (
+      .WIDTH($bits(acc_ent_t))
+  ) u_acc_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .wen  (wr_open),
+      .wen  (ram_wen),
       .waddr(shadow_addr),
-      .wdata(tbus_req_i.wdata),
-      .wmask('1),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask),
       .ren  (ram_ren),
       .raddr(ram_raddr),
-      .rdata(open_rdata)
+      .rdata(ram_rdata)
   );
 
-  km_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(32)
-  ) u_close_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .wen  (wr_close),
-      .waddr(shadow_addr),
-      .wdata(tbus_req_i.wdata),
-      .wmask('1),
-      .ren  (ram_ren),
-      .raddr(ram_raddr),
-      .rdata(close_rdata)
-  );
-
-  km_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(VL_W)
-  ) u_vl_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .wen  (wr_vl),
-      .waddr(shadow_addr),
-      .wdata(tbus_req_i.wdata[VL_W-1:0]),
-      .wmask('1),
-      .ren  (ram_ren),
-      .raddr(ram_raddr),
-      .rdata(vl_rdata)
-  );
+  assign open_rdata  = ram_rdata.open_off;
+  assign close_rdata = ram_rdata.close_off;
+  assign vl_rdata    = ram_rdata.vl;
 
 endmodule

@@ -90,36 +90,40 @@ module km_red_vltab
 
   assign tbus_rsp_o = '{ack: rsp_ack_q, rdata: rsp_rdata_q};
 
-  // ---------------------------------------------------------------- SKEW RAMs, one per bank
-  // Two RAMs rather than a bank address bit: during transition both banks are read at once.
-  logic        shadow_bank;
-  logic [31:0] skew_bank_rdata                                                          [NUM_BANK];
-  logic        rd_bank_q;
-  logic        bank_r1_q;  // active bank at the lookup: active may flip before the data
-  logic        old_r1_q;
+  // ---------------------------------------------------------------- SKEW RAM, both banks a word
+  // Both banks in one row: during transition a lookup needs both. A write sets the shadow
+  // bank's lane at the written VL, the only write of its cycle.
+  logic shadow_bank;
+  logic [NUM_BANK-1:0][31:0] skew_bank_rdata;
+  logic [NUM_BANK-1:0][31:0] skew_wmask;
+  logic skew_ren;
+  logic rd_bank_q;
+  logic bank_r1_q;  // active bank at the lookup: active may flip before the data
+  logic old_r1_q;
 
   assign shadow_bank = ~bank_active_i;
+  assign skew_ren = rd_go_q || lookup_vld_i;
 
-  for (genvar b = 0; b < NUM_BANK; b++) begin : g_bank
-    logic bank_ren;
-    assign bank_ren = (rd_go_q && (b == int'(rd_addr_q[VL_W])))
-        || (lookup_vld_i && ((b == int'(bank_active_i)) || transition_i));
-
-    km_ram_1r1w #(
-        .DEPTH(NUM_VL),
-        .WIDTH(32)
-    ) u_skew_ram (
-        .clk  (clk),
-        .rst_n(rst_n),
-        .wen  (wr_skew && (b == int'(shadow_bank))),
-        .waddr(tbus_req_i.addr[3+:VL_W]),
-        .wdata(tbus_req_i.wdata),
-        .wmask('1),
-        .ren  (bank_ren),
-        .raddr(rd_go_q ? rd_addr_q[VL_W-1:0] : lookup_idx_i),
-        .rdata(skew_bank_rdata[b])
-    );
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      skew_wmask[b] = {32{b == int'(shadow_bank)}};
+    end
   end
+
+  km_ram_1r1w #(
+      .DEPTH(NUM_VL),
+      .WIDTH(NUM_BANK * 32)
+  ) u_skew_ram (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .wen  (wr_skew),
+      .waddr(tbus_req_i.addr[3+:VL_W]),
+      .wdata({NUM_BANK{tbus_req_i.wdata}}),
+      .wmask(skew_wmask),
+      .ren  (skew_ren),
+      .raddr(rd_go_q ? rd_addr_q[VL_W-1:0] : lookup_idx_i),
+      .rdata(skew_bank_rdata)
+  );
 
   assign skew_rdata = skew_bank_rdata[rd_bank_q];
 

@@ -105,7 +105,6 @@ module km_rc_shaper
   logic                   pace_wen;
   logic       [ VL_W-1:0] pace_waddr;
   pace_t                  pace_wdata;
-  logic                   pace_ren;
   pace_t                  pace_rdata;
 
   logic       [BAG_W-1:0] bag_rdata;
@@ -123,35 +122,44 @@ module km_rc_shaper
   cell_desc_t             cdesc_wdata;
   cell_desc_t             cdesc_rdata;
 
-  km_ram_1r1w #(
-      .DEPTH(NUM_VL),
-      .WIDTH($bits(vlq_t))
-  ) u_vlq_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .wen  (q_wen),
-      .waddr(q_waddr),
-      .wdata(q_wdata),
-      .wmask('1),
-      .ren  (q_ren),
-      .raddr(q_raddr),
-      .rdata(q_rdata)
-  );
+  // Queue and pacing state of a VL in one word, both read at q_raddr. Writes of one cycle share
+  // an address: init clears both lanes at init_idx_q, an enqueue writes vlq (even cycles), a
+  // sweep step writes vlq and pace, or pace alone, at sw_vl_q (odd cycles).
+  typedef struct packed {
+    vlq_t  q;
+    pace_t pace;
+  } vl_state_t;
+
+  logic                 st_wen;
+  logic      [VL_W-1:0] st_waddr;
+  vl_state_t            st_wdata;
+  vl_state_t            st_wmask;
+  vl_state_t            st_rdata;
+
+  always_comb begin
+    st_wen   = q_wen || pace_wen;
+    st_waddr = q_wen ? q_waddr : pace_waddr;
+    st_wdata = '{q: q_wdata, pace: pace_wdata};
+    st_wmask = '{q: {$bits(vlq_t) {q_wen}}, pace: {$bits(pace_t) {pace_wen}}};
+  end
 
   km_ram_1r1w #(
       .DEPTH(NUM_VL),
-      .WIDTH($bits(pace_t))
-  ) u_pace_ram (
+      .WIDTH($bits(vl_state_t))
+  ) u_state_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .wen  (pace_wen),
-      .waddr(pace_waddr),
-      .wdata(pace_wdata),
-      .wmask('1),
-      .ren  (pace_ren),
+      .wen  (st_wen),
+      .waddr(st_waddr),
+      .wdata(st_wdata),
+      .wmask(st_wmask),
+      .ren  (q_ren),
       .raddr(q_raddr),
-      .rdata(pace_rdata)
+      .rdata(st_rdata)
   );
+
+  assign q_rdata    = st_rdata.q;
+  assign pace_rdata = st_rdata.pace;
 
   // Queue links and descriptor fields, indexed by head cell.
   km_ram_1r1w #(
@@ -521,11 +529,11 @@ module km_rc_shaper
       };
 
   // ---------------------------------------------------------------- state RAM ports
-  // Sweep writes are on odd cycles and enqueue writes on even, so they never meet.
+  // Sweep writes are on odd cycles and enqueue writes on even, so they never meet (asserted):
+  // pace is read with every vlq read, and its value at an enqueue read is not used.
   always_comb begin
     q_ren      = sweep_rd || enq_fire;
     q_raddr    = sweep_rd ? sweep_idx_q : buf_shp_desc_i.vl;
-    pace_ren   = sweep_rd;
     q_wen      = 1'b0;
     q_waddr    = sw_vl_q;
     q_wdata    = sw_qnew;

@@ -18,7 +18,14 @@ module km_rc_shaper_chk
     input logic       [2:0] credit_q,
     input logic             sd_release,
     input logic             init_q,
-    input logic             phase_odd_q
+    input logic             phase_odd_q,
+    // state RAM lanes (vlq, pace) and the two writers
+    input logic             q_wen,
+    input km_vl_idx_t       q_waddr,
+    input logic             pace_wen,
+    input km_vl_idx_t       pace_waddr,
+    input logic             enq_wr,
+    input logic             sweep_wr
 );
 
   localparam int OUT_DEPTH = 4;
@@ -66,6 +73,20 @@ module km_rc_shaper_chk
     init_q |-> !shp_buf_desc_rdy_o && !sd_release)
   else $error("km_rc_shaper: work accepted before the state RAM was cleared");
 
+  // The merged state RAM has one write address: both lanes written in a cycle share it, and the
+  // enqueue (even cycles) and sweep (odd cycles) writes never meet.
+  a_state_one_addr :
+  assert property (@(posedge clk) disable iff (!rst_n) q_wen && pace_wen |-> q_waddr == pace_waddr)
+  else $error("km_rc_shaper: vlq and pace written at two addresses in one cycle");
+
+  a_enq_wr_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_wr |-> !phase_odd_q && !sweep_wr)
+  else $error("km_rc_shaper: enqueue write out of phase or with a sweep write");
+
+  a_sweep_wr_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_wr |-> phase_odd_q)
+  else $error("km_rc_shaper: sweep write out of phase");
+
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) shp_buf_rel_vld_o && shp_buf_rel_drop_o);
   c_no_credit :
@@ -88,5 +109,11 @@ bind km_rc_shaper km_rc_shaper_chk u_chk (
     .credit_q          (credit),
     .sd_release        (sd_release),
     .init_q            (init_q),
-    .phase_odd_q       (phase_odd_q)
+    .phase_odd_q       (phase_odd_q),
+    .q_wen             (q_wen),
+    .q_waddr           (q_waddr),
+    .pace_wen          (pace_wen),
+    .pace_waddr        (pace_waddr),
+    .enq_wr            (ew_vld_q && !ew_drop_q),
+    .sweep_wr          (sw_rel_q || sw_expire_q)
 );

@@ -58,74 +58,49 @@ module km_sch_walk
     W_NEXT_CC  // advance the cycle start by one cycle
   } walk_state_e;
 
-  // ---------------------------------------------------------------- RAMs and counts
-  logic              off_en;
-  logic              off_we;
-  logic [RAM_AW-1:0] off_addr;
-  logic [ OFF_W-1:0] off_wdata;
+  // ---------------------------------------------------------------- RAM and counts
+  // The four words of an entry in one RAM word, read together by the walk. Only the table bus
+  // writes, one word of one entry a cycle, so a write has one address and one lane.
+  typedef struct packed {
+    logic [OFF_W-1:0]  off;
+    logic [INFO_W-1:0] info;
+    logic [OFF_W-1:0]  res;
+    logic [OFF_W-1:0]  pre;
+  } ent_t;
+
+  logic              ent_wen;
+  logic [RAM_AW-1:0] ent_waddr;
+  ent_t              ent_wdata;
+  ent_t              ent_wmask;
+  logic              ent_ren;
+  logic [RAM_AW-1:0] ent_raddr;
+  ent_t              ent_rdata;
   logic [ OFF_W-1:0] off_rdata;
-  logic              info_en;
-  logic              info_we;
-  logic [RAM_AW-1:0] info_addr;
-  logic [INFO_W-1:0] info_wdata;
   logic [INFO_W-1:0] info_rdata;
-  logic              res_en;
   logic [ OFF_W-1:0] res_rdata;
-  logic              pre_en;
   logic [ OFF_W-1:0] pre_rdata;
-  logic [ IDX_W-1:0] cnt_q      [2];
+  logic [ IDX_W-1:0] cnt_q      [2];  // the walk's count, at most NUM_SCHED
+  logic [      31:0] cnt_word_q [2];  // as the host wrote it, for the commit's count check
 
-  km_ram_1p #(
+  km_ram_1r1w #(
       .DEPTH(2 * NUM_SCHED),
-      .WIDTH(OFF_W)
-  ) u_off_ram (
+      .WIDTH($bits(ent_t))
+  ) u_ent_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (off_en),
-      .we   (off_we),
-      .addr (off_addr),
-      .wdata(off_wdata),
-      .rdata(off_rdata)
+      .wen  (ent_wen),
+      .waddr(ent_waddr),
+      .wdata(ent_wdata),
+      .wmask(ent_wmask),
+      .ren  (ent_ren),
+      .raddr(ent_raddr),
+      .rdata(ent_rdata)
   );
 
-  km_ram_1p #(
-      .DEPTH(2 * NUM_SCHED),
-      .WIDTH(INFO_W)
-  ) u_info_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (info_en),
-      .we   (info_we),
-      .addr (info_addr),
-      .wdata(info_wdata),
-      .rdata(info_rdata)
-  );
-
-  km_ram_1p #(
-      .DEPTH(2 * NUM_SCHED),
-      .WIDTH(OFF_W)
-  ) u_res_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (res_en),
-      .we   (off_we),
-      .addr (off_addr),
-      .wdata(off_wdata),
-      .rdata(res_rdata)
-  );
-
-  km_ram_1p #(
-      .DEPTH(2 * NUM_SCHED),
-      .WIDTH(OFF_W)
-  ) u_pre_ram (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .en   (pre_en),
-      .we   (off_we),
-      .addr (off_addr),
-      .wdata(off_wdata),
-      .rdata(pre_rdata)
-  );
+  assign off_rdata  = ent_rdata.off;
+  assign info_rdata = ent_rdata.info;
+  assign res_rdata  = ent_rdata.res;
+  assign pre_rdata  = ent_rdata.pre;
 
   // ---------------------------------------------------------------- walk
   walk_state_e              state_q;
@@ -330,26 +305,38 @@ module km_sch_walk
     end
   end
 
+  // A count past the table is refused by the commit, which reads the word back; a bank set
+  // active without a commit still walks no further than the table.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_q[0] <= '0;
-      cnt_q[1] <= '0;
+      cnt_q[0]      <= '0;
+      cnt_q[1]      <= '0;
+      cnt_word_q[0] <= '0;
+      cnt_word_q[1] <= '0;
     end else if (tb_go && tb_is_cnt && tb_q.we) begin
       cnt_q[shadow] <= (tb_q.wdata > 32'(NUM_SCHED)) ? IDX_W'(NUM_SCHED) : tb_q.wdata[IDX_W-1:0];
+      cnt_word_q[shadow] <= tb_q.wdata;
     end
   end
 
+  // The table bus goes in cycles without a walk read, as on a single port.
   always_comb begin
-    off_en     = walk_rd || (tb_go && tb_is_ent && tb_word == WORD_OFF);
-    info_en    = walk_rd || (tb_go && tb_is_ent && tb_word == WORD_INFO);
-    res_en     = walk_rd || (tb_go && tb_is_ent && tb_word == WORD_RES);
-    pre_en     = walk_rd || (tb_go && tb_is_ent && tb_word == WORD_PRE);
-    off_we     = !walk_rd && tb_q.we;
-    info_we    = !walk_rd && tb_q.we;
-    off_addr   = walk_rd ? {walk_bank, idx_q[SCHED_W-1:0]} : tb_addr;
-    info_addr  = off_addr;
-    off_wdata  = tb_q.wdata;
-    info_wdata = {tb_q.wdata[MODE_LSB+:MODE_W+2*SEL_W], tb_q.wdata[VL_W-1:0]};
+    ent_ren = walk_rd || (tb_go && tb_is_ent && !tb_q.we);
+    ent_raddr = walk_rd ? {walk_bank, idx_q[SCHED_W-1:0]} : tb_addr;
+    ent_wen = tb_go && tb_is_ent && tb_q.we;
+    ent_waddr = tb_addr;
+    ent_wdata = '{
+        off: tb_q.wdata,
+        info: {tb_q.wdata[MODE_LSB+:MODE_W+2*SEL_W], tb_q.wdata[VL_W-1:0]},
+        res: tb_q.wdata,
+        pre: tb_q.wdata
+    };
+    ent_wmask = '{
+        off: {OFF_W{tb_word == WORD_OFF}},
+        info: {INFO_W{tb_word == WORD_INFO}},
+        res: {OFF_W{tb_word == WORD_RES}},
+        pre: {OFF_W{tb_word == WORD_PRE}}
+    };
   end
 
   // Words outside the entries and the count read as zero and ignore writes.
@@ -367,7 +354,7 @@ module km_sch_walk
       tb_ack_q   <= (tb_go && (tb_q.we || !tb_is_ent)) ? tb_q.vld : '0;
       tb_rdata_q <= '0;
       if (tb_go && tb_is_cnt && !tb_q.we) begin
-        tb_rdata_q <= 32'(cnt_q[shadow]);
+        tb_rdata_q <= cnt_word_q[shadow];
       end
       if (tb_rd_q) begin
         tb_ack_q <= tb_rd_tag_q;
