@@ -10,13 +10,6 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_commit_count (new, seed 79): images whose dispatch or acceptance count word is one past
-  the table (33 on the bench) are refused with code 4 at entry 1 and code 7 at entry 0, where
-  the register map gives codes 2 and 5 with the channel. The dispatch and acceptance count
-  words clamp a written value to NUM_SCHED / NUM_ACC (km_sch_walk, km_ing_acc), so the
-  controller's count check never sees the host's count and walks stale entries instead; with
-  stale entries that happen to pass, such an image would be armed. Codes 2 and 5 are
-  unreachable from the host.
 * tb_tx_free_by_edge (new, seed 82): at 10 Gbit/s a SHUFFLE entry's RESERVE free-by word 1 ns
   later than ``H[k+1] - dmin`` with dmin the specification's 74 ns (92 bytes) is accepted and
   armed; km_host_imgchk uses 73 ns. At 1 Gbit/s (736 ns in both) tb_tx_free_by_edge_1g passes:
@@ -41,8 +34,9 @@ Not built or not run
   this RTL.
 * Mutants waived (``dv/mutants/mutants.tsv``): m05, the transmit gearbox's byte count one low
   (no test times a lower frame's decision to the PHY cycle where the fill is one word low), and
-  m07, the commit controller's error code of a walk error (reachable only by a table-bus
-  time-out or a count word the registers clamp, see tb_commit_count).
+  m07, the commit controller's error code of a walk error (waived while the count words
+  clamped on write; they now keep the host's value, so tb_commit_count reaches the line: the
+  mutant was not rerun against it).
 * ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
   (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
   20, 100; the generator now writes 17, 21, 101). The committed cases were kept.

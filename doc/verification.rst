@@ -1697,8 +1697,7 @@ tb_tx_free_by_edge_1g   bench    free-by words at the dmin edge (736 ns): one 1 
                                  channel and entry; the exact image accepted and run
 tb_tx_free_by_edge      bench    the same at 10G (74 ns); fails, known issue
 tb_commit_count         bench    dispatch and acceptance count words of NUM_SCHED + 1 and
-                                 NUM_ACC + 1 on one channel refused with codes 2 and 5; fails,
-                                 known issue
+                                 NUM_ACC + 1 on one channel refused with codes 2 and 5
 ======================  =======  ==========================================================
 
 Results of the last full run (``taskset -c 0,1``, cold cache, 28 min 30 s; the run before,

@@ -57,7 +57,7 @@ descriptor             1r1w   NUM_CELLS x (CELL_W+21+VL_W)    256 x 35          
 TX queue link, per ch  1r1w   NUM_CELLS x (CELL_W+11)         256 x 19          4096 x 23
 TT rings, per ch       1r1w   NUM_VL x 3+2(CELL_W+15+NUM_CH)  64 x 53           1024 x 63
 RX queue link          1r1w   NUM_CELLS x (CELL_W+93)         256 x 101         4096 x 105
-VL words, 2 banks      1r1w   4 x NUM_VL x 32                 4 x 64 x 32       4 x 1024 x 32
+VL words, 2 banks      1r1w   NUM_VL x 4 x 32 (masked lanes)  64 x 128          1024 x 128
 sequence numbers       1r1w   NUM_VL x 8                      64 x 8            1024 x 8
 =====================  =====  ==============================  ================  ==============
 

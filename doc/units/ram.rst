@@ -97,10 +97,34 @@ km_buf_vltab               bank 0-1 × word 0-1 (one ``vl_raddr``)      4 × 32
 km_red_vltab               SKEW bank 0 and 1 in one row                2 × 32
 =========================  ==========================================  ==========================
 
-In each merged RAM the writes of one cycle go to one address (km_rc_shaper: enqueue writes vlq
-on even cycles, the sweep writes vlq and pace at one VL on odd ones). Not merged: km_rc_shaper
-link and cell descriptor (written at two addresses in one cycle), km_rcs_tbl BAG and depth (40
-bits do not fold: 16 rf128 against 10 apart).
+In each merged RAM the writes of one cycle go to one address, taken from the RTL:
+
+=============  ===========================================  ====================================
+unit           writers                                      one address because
+=============  ===========================================  ====================================
+km_ing_acc     table bus: one word at ``shadow_addr``       one request a cycle, one lane
+km_sch_walk    table bus: one word at the shadow entry      one request a cycle, one lane; it
+                                                            waits out a walk read (as on 1p)
+km_rc_shaper   init: both lanes at ``init_idx_q``;          enqueue accepted on odd cycles, W
+               enqueue W: vlq at ``ew_vl_q``; sweep W:      3 later (even); sweep read on even,
+               vlq and pace, or pace alone, at ``sw_vl_q``  W 3 later (odd); init before both
+                                                            (asserted in km_rc_shaper_chk)
+km_buf_vltab   init: all four lanes at ``init_idx_q``;      ``init_q`` selects one source; a
+               table bus: one lane at the written VL        table-bus write is one bank, word
+km_red_vltab   table bus: shadow bank lane at the VL        one request a cycle, one lane
+=============  ===========================================  ====================================
+
+No two writers meet at two addresses, so every merge of the table is built, apart from
+km_ing_vltab's, which is part of the shared VL table (below). Reads: km_ing_acc and km_buf_vltab read all their arrays
+together already; km_sch_walk's table-bus read (one RAM before), km_red_vltab's lookup outside
+TRANSITION (one bank before) and km_rc_shaper's enqueue read (no pace before) now read the whole
+word. Each lane is used only the cycle after a read that addressed it, so read-back and port
+cycles do not change. The count words of km_sch_walk and km_ing_acc, registers beside the RAM,
+now read back as the host wrote them (32 bits), so the commit's count check (codes 2 and 5)
+sees a count past the table; the walks still stop at NUM_SCHED / NUM_ACC.
+
+Not merged: km_rc_shaper link and cell descriptor (written at two addresses in one cycle),
+km_rcs_tbl BAG and depth (40 bits do not fold: 16 rf128 against 10 apart).
 
 Deep narrow arrays of flight
 ----------------------------

@@ -26,7 +26,7 @@ km_ing_pcf     PCF field extraction and the Ethertype/length/MAC-flag check
 km_ing_check   verdict pipeline: MFS, window, GCRA, SN for each rule set; receive state RAM,
                expiry sweep
 km_ing_wr      beat FIFO, reservation, writes, fin, descriptor FIFO, VL events
-km_red_vltab   SKEW words (owned, one RAM per bank), deliver-all flag (snooped, two banks)
+km_red_vltab   SKEW words (owned, both banks in one RAM word), deliver-all (snooped, 2 banks)
 km_rx_fifo     small flop FIFO, first-word fall-through
 ============== ==============================================================================
 
@@ -44,8 +44,7 @@ what                     kind   depth x width             bench        flight
 VL flags (id, cls, ...)  1r1w   2 x NUM_VL x 21           2 x 64 x 21  2 x 1024 x 21
 VL size (mcfl, mfs)      1r1w   2 x NUM_VL x 19           2 x 64 x 19  2 x 1024 x 19
 VL BAG, VL JIT           1r1w   2 x NUM_VL x 32 each      2 x 64 x 32  2 x 1024 x 32
-ACC open, close          1r1w   2 NUM_ACC x 32 each       64 x 32      512 x 32
-ACC VL                   1r1w   2 NUM_ACC x VL_W          64 x 6       512 x 10
+ACC open | close | VL    1r1w   2 NUM_ACC x (64 + VL_W)   64 x 70      512 x 74
 receive state            1r1w   NUM_VL x 64 (tag, PSN,    64 x 64      1024 x 64
                                 base B on 40 bits)
 written / fresh bits     flops  3 NUM_VL                  192          3072
@@ -53,9 +52,10 @@ expired bits             flops  NUM_VL                    64           1024
 beat FIFO                flops  32 x 71                   –            –
 ======================== ====== ========================= ============ ==============
 
-Redundancy: SKEW 2 x NUM_VL x 32 (1r1w, one per bank), deliver-all 2 NUM_VL flops, state
-NUM_VL x 105 (tag, last SN, last delivery + SKEW_MAX, SN-0 delivery + SKEW_MAX and its valid bit;
-1r1w), a valid bit and two expired bits per VL in flops, output FIFO 8 deep.
+Redundancy: SKEW NUM_VL x 2 x 32 (1r1w, banks 0 and 1 as lanes of one word), deliver-all
+2 NUM_VL flops, state NUM_VL x 105 (tag, last SN, last delivery + SKEW_MAX, SN-0 delivery +
+SKEW_MAX and its valid bit; 1r1w), a valid bit and two expired bits per VL in flops, output FIFO
+8 deep.
 
 Ingress pipeline
 ----------------

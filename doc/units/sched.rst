@@ -26,7 +26,7 @@ km_tt_sched
 ============== ==================================================================================
 module         does
 ============== ==================================================================================
-km_sch_walk    dispatch RAMs (offset; mode, VL, selectors; res_by; pre_by), counts, table bus,
+km_sch_walk    dispatch RAM (offset | mode, VL, selectors | res_by | pre_by), counts, table bus,
                the walk one entry ahead
 km_sch_held    held list: sorted insert in one cycle, pop of the head, earliest guard per kind
 km_sch_next_in next IN in the SM role, counted in front of the guards until its slot is held
@@ -262,8 +262,12 @@ arm on it and change the rate it goes at. PCF
 meta: ``src`` PCF, ``len`` 60, ``hold`` 1.
 
 Table bus (KM_TBL_DISP, ch = CH, shadow bank): word 4e offset, 4e+1
-``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by, TBL_COUNT_ADDR the count (clamped to NUM_SCHED). Other words read 0 and ignore writes; all are
-acked. The walk has the RAM port first; an access waits at most two cycles.
+``{pre_sel[21:20], res_sel[19:18], mode[17:16], vl}``, 4e+2 res_by, 4e+3 pre_by,
+TBL_COUNT_ADDR the count (read back as written, so the commit sees a count past the table; the
+walk stops at NUM_SCHED). Other words read 0 and ignore writes; all are acked. An entry is one
+word of one 1R1W RAM, and a table-bus write sets one lane of it (write mask). The walk has the
+RAM first: a table-bus read or write waits out a walk read, as on a single port, at most two
+cycles.
 
 Settings: ``lead`` at least the code-16 minimum plus ``PATH_LAT``; ``hol_timeout`` 0 turns the
 HOL drop off.
@@ -315,8 +319,8 @@ km_rc_shaper
 =========== ==================== ===================================================
 RAM         indexed by           contents
 =========== ==================== ===================================================
-VL state    VL (1R1W)            head, tail, count, time the head reached the head
-pace        VL (1R1W)            live bit, eligibility of the last release
+VL state    VL (1R1W, one word)  vlq lane: head, tail, count, time the head reached the
+                                 head; pace lane: live bit, eligibility of the last release
 BAG         bank, VL (1P)        KM_VLW_BAG, owned: acked and read back, shadow bank
 depth       bank, VL (1P)        rc_depth snooped from KM_VLW_SIZE writes
 link        cell (1R1W)          next cell of the VL queue
@@ -329,8 +333,10 @@ cycles, so the sweep period is 2 x NUM_VL cycles (256 ns bench, 4.1 us flight) a
 it paces at one frame per pass. Pacing state is not banked, so a BAG changed by a commit
 applies from the last release: BAG 1 ms, a frame at 0, a commit at 0.1 ms to 2 ms, the next
 frame is eligible at 2 ms. An idle VL's state expires once passed, so the 40-bit compare never
-aliases. RAM outputs are registered before any compare; the compares against a sum are one
-three-operand subtraction each. The sweep steps past a VL only while a credit is left (an
+aliases. VL state and pace are one word under a write mask: init writes both lanes, an enqueue
+the vlq lane (even cycles), a sweep step both lanes or pace alone at its VL (odd cycles), so
+the writes of a cycle have one address (asserted). RAM outputs are registered before any
+compare; the compares against a sum are one three-operand subtraction each. The sweep steps past a VL only while a credit is left (an
 enqueue takes one only when two are), so the decision needs no stall; without a credit it reads
 the VL again. A frame at a full queue (count >= rc_depth; 0 refuses all) is returned at
 once with ``drop``. After reset the VL state is cleared (NUM_VL cycles) before work starts.
