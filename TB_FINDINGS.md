@@ -27,5 +27,8 @@ own copy, so tb_commit_count passes with codes 2 and 5. The check above takes it
 from the old unit text ("clamped to NUM_SCHED", units/sched.rst, now changed); from the register
 map the expected read-back of a written NUM_SCHED + 8 is NUM_SCHED + 8 (0x28 on the bench).
 
-The check was not edited. The seeded runs unit_tt_sched_s1 .. s11 run the same task and are
-expected to report the same error.
+The merged dispatch RAM is not the cause: a copy of this branch with only km_sch_walk's count
+read-back put back to the clamped value (not committed) passes unit_tt_sched, unit_tt_sched_s1
+and unit_tt_sched_s2.
+
+The check was not edited. The seeded runs unit_tt_sched_s1 .. s11 run the same task.
