@@ -31,4 +31,5 @@ The merged dispatch RAM is not the cause: a copy of this branch with only km_sch
 read-back put back to the clamped value (not committed) passes unit_tt_sched, unit_tt_sched_s1
 and unit_tt_sched_s2.
 
-The check was not edited. The seeded runs unit_tt_sched_s1 .. s11 run the same task.
+The check was not edited. The seeded runs unit_tt_sched_s1 .. s11 run the same task; s1 was run
+on this branch and fails the same way (4 count-clamp errors, no other), s2 .. s11 were not run.
