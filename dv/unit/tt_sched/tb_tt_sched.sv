@@ -2381,7 +2381,8 @@ module tb_tt_sched;
     logic [31:0] rdata;
     free_by_fill(t, chain_rate, tt_len_max + 4, ccl_ps() / 1000);
     disp_write(int'(TBL_COUNT_ADDR), NUM_SCHED + 8);
-    disp_expect(int'(TBL_COUNT_ADDR), NUM_SCHED, "count clamp");
+    // read back as written: the commit's count check (codes 2 and 5 of COMMIT_STATUS) needs it
+    disp_expect(int'(TBL_COUNT_ADDR), NUM_SCHED + 8, "count as written");
     table_load(t);
     table_check(t, "shadow read-back");
     disp_write(4 * NUM_SCHED, 32'hdead_beef);
