@@ -75,6 +75,14 @@ package km_ing_pkg;
     logic        fresh;
   } ing_verdict_t;
 
+  // A beat in the ingress delay line from s1 to the frame stage, with its s0 classification
+  typedef struct packed {
+    km_rxmac_t mac;
+    logic      is_ct;    // destination has CT_MARKER
+    logic      is_pcf;   // destination is the PCF VL
+    logic      be_pass;  // station, broadcast or promiscuous
+  } ing_stage_t;
+
   // Beat FIFO entry: the pool class rides with sop
   typedef struct packed {
     km_beat_t  beat;

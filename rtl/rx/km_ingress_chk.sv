@@ -1,5 +1,5 @@
 // Assertions for km_ingress: reservation before writes, one fin per reservation, FIFO bounds,
-// window slots, receive-state hazards, valid/ready stability. Simulation and lint only.
+// window slots, receive-state hazards, VL table answers, valid/ready stability. Simulation and lint.
 /* verilator lint_off UNUSEDSIGNAL */  // a checker looks at parts of the structs it is given
 module km_ingress_chk
   import km_pkg::*;
@@ -46,8 +46,13 @@ module km_ingress_chk
     // transition: the old bank's rules only while transition [S1]
     input logic                          bank_transition,
     input logic                          lookup_vld,
-    input logic                          old_rule_ok_s2,
-    input logic                          sop_s2
+    input logic                          old_rule_ok_fs,
+    input logic                          sop_fs,
+    // shared VL table answers: result FIFO
+    input logic                          rsp_push,
+    input logic                          rsp_full,
+    input logic                          rsp_pop,
+    input logic                          rsp_not_empty
 );
 
   localparam int RSV_ACK_MAX = 8;
@@ -121,14 +126,25 @@ module km_ingress_chk
   // the old bank's entry counts only for a frame looked up during transition
   a_old_rule :
   assert property (@(posedge clk) disable iff (chk_rst)
-      lookup_vld && !bank_transition |-> ##2 !(sop_s2 && old_rule_ok_s2));
+      lookup_vld && !bank_transition |-> ##VLT_LAT !(sop_fs && old_rule_ok_fs));
+
+  // every lookup's answer is in the result FIFO when its sop reaches the frame stage
+  a_vlt_rsp_ready :
+  assert property (@(posedge clk) disable iff (chk_rst) rsp_pop |-> rsp_not_empty);
+  a_vlt_rsp_fifo :
+  assert property (@(posedge clk) disable iff (chk_rst) !(rsp_push && rsp_full));
+  // the answer to a lookup is popped exactly VLT_LAT cycles after it
+  a_vlt_rsp_pop :
+  assert property (@(posedge clk) disable iff (chk_rst) lookup_vld |-> ##VLT_LAT rsp_pop);
 
   c_tt_rx :
   cover property (@(posedge clk) vlevt.vld && vlevt.ctr == KM_VC_TT_RX);
   c_win_full :
   cover property (@(posedge clk) win_vld == '1);
   c_old_rule :
-  cover property (@(posedge clk) sop_s2 && old_rule_ok_s2);
+  cover property (@(posedge clk) sop_fs && old_rule_ok_fs);
+  c_vlt_rsp_two :
+  cover property (@(posedge clk) rsp_pop && rsp_push);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -173,6 +189,10 @@ bind km_ingress km_ingress_chk u_chk (
     .state_ren_ok   (u_check.state_ren && !u_check.eof_i.mac_err),
     .bank_transition(host_all_bank_i.transition),
     .lookup_vld     (lookup_vld_s0),
-    .old_rule_ok_s2 (rule_ok_s2[km_ing_pkg::RULE_OLD]),
-    .sop_s2         (sop_s2)
+    .old_rule_ok_fs (rule_ok_fs[km_ing_pkg::RULE_OLD]),
+    .sop_fs         (sop_fs),
+    .rsp_push       (vlt_ing_rsp_i.vld),
+    .rsp_full       (rsp_full),
+    .rsp_pop        (rsp_pop),
+    .rsp_not_empty  (rsp_not_empty)
 );

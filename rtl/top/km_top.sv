@@ -134,6 +134,10 @@ module km_top
   km_tbus_rsp_t                        sta_host_tbus;
   km_tbus_rsp_t    [NUM_CH-1:0]        sch_host_tbus;
   km_tbus_rsp_t    [NUM_CH-1:0]        ing_host_tbus;
+  km_tbus_rsp_t                        vlt_host_tbus;
+  logic                                vlt_host_old_busy;
+  km_vlt_req_t     [NUM_CH-1:0]        ing_vlt_req;
+  km_vlt_rsp_t     [NUM_CH-1:0]        vlt_ing_rsp;
 
   // ---------------------------------------------------------------- host streams
   logic            [2:0]               avst_tx_vld;
@@ -290,7 +294,8 @@ module km_top
 
   // ---------------------------------------------------------------- OR trees
   always_comb begin
-    all_host_tbus = buf_host_tbus | shp_host_tbus | red_host_tbus | sync_host_tbus | sta_host_tbus;
+    all_host_tbus = buf_host_tbus | shp_host_tbus | red_host_tbus | sync_host_tbus | sta_host_tbus
+        | vlt_host_tbus;
     for (int c = 0; c < NUM_CH; c++) begin
       all_host_tbus = all_host_tbus | sch_host_tbus[c] | ing_host_tbus[c];
     end
@@ -357,7 +362,7 @@ module km_top
     .buf_host_init_done_i(buf_host_init_done),
     .buf_host_settle_busy_i(buf_host_settle_busy),
     .sch_host_old_busy_i   (|sch_host_old_busy),
-    .vlt_host_old_busy_i   (1'b0),  // the shared VL table drives it once built (units/ram.rst)
+    .vlt_host_old_busy_i   (vlt_host_old_busy),
     .time_all_time_i  (time_all_time),
     .sync_all_status_i(sync_all_status),
     .all_host_irq_i   (all_host_irq)
@@ -646,6 +651,8 @@ module km_top
       .time_all_time_i   (time_all_time),
       .host_all_tbus_i   (host_all_tbus),
       .ing_host_tbus_o   (ing_host_tbus[c]),
+      .ing_vlt_req_o     (ing_vlt_req[c]),
+      .vlt_ing_rsp_i     (vlt_ing_rsp[c]),
       .rxm_ing_vld_i     (rxm_ing_vld[c]),
       .rxm_ing_i         (rxm_ing[c]),
       .ing_buf_rsv_vld_o (ing_buf_rsv_vld[c]),
@@ -665,5 +672,17 @@ module km_top
       .ing_sta_vlevt_o   (ing_sta_vlevt[c])
     );
   end
+
+  // ---------------------------------------------------------------- shared VL receive table
+  km_ing_vltab u_ing_vltab (
+    .clk           (clk_core),
+    .rst_n         (rst_core_n),
+    .bank_active_i (host_all_bank.active),
+    .tbus_req_i    (host_all_tbus),
+    .tbus_rsp_o    (vlt_host_tbus),
+    .ing_vlt_req_i (ing_vlt_req),
+    .vlt_ing_rsp_o (vlt_ing_rsp),
+    .vlt_old_busy_o(vlt_host_old_busy)
+  );
 
 endmodule
