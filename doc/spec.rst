@@ -18,7 +18,8 @@ Block diagram
                                   │ RC          ▲ release                        ▲ PCF slots  ▲ launch (Gray)
                                   └─► km_rc_shaper                                │            │
   Avalon-ST RX ◄─ km_host_if ◄─ RX queues ◄─ km_redundancy ◄─ km_ingress[c] ◄─ km_rx_mac[c] ◄─ km_phy_if[c] ◄─ rx
-                                                                │ PCF           │ PAUSE ─► km_tx_mac[c]
+                                                                │ PCF  ▲ VL     │ PAUSE ─► km_tx_mac[c]
+                                                                │      └─ km_ing_vltab (shared by every channel)
                                                                 ▼
                                           km_sync_engine ─► km_time_base ─► time to every unit
   km_stats ◄─ events from every unit; diagnostic frame ─► km_buf_mgr BE or RC writer
@@ -40,8 +41,10 @@ km_tx_mac               per ch   preamble, pad, FCS, IFG/DIC, abort, PAUSE timer
 km_phy_if               per ch   XGMII/GMII/MII adapters, FIFOs, rate mux, launch    FIFOs
                                  hold, SFD mark
 km_rx_mac               per ch   lane 0/4 start, checks, SFD stamp, PAUSE decode     –
-km_ingress              per ch   parse, VL lookup, MFS, windows, GCRA, SN            acceptance tables; VL word
-                                 integrity, station filter                           3 (ch 0); receive state
+km_ingress              per ch   parse, VL lookup, MFS, windows, GCRA, SN            acceptance tables;
+                                 integrity, station filter                           receive state
+km_ing_vltab            1        VL receive fields for every channel's lookups, in   VL word 3 (JIT), VL
+                                 fixed slots                                         receive RAMs
 km_redundancy           1        first-valid-wins or deliver-all                     VL word 4 (SKEW_MAX)
 km_time_base            1        local time, cycle origins and counters, slew        –
 km_sync_engine          1        PCF build/accept, transparent clock, permanence,    permanence log
@@ -80,6 +83,11 @@ sch_phy_launch_gray[c][3]           Gray count           one step per held frame
 phy_rxm_xgmii, phy_rxm_sfd          km_xgmii_t, pulse    received words; one pulse per SFD
 rxm_ing                             km_rxmac_t           beats without FCS, SFD stamp, error flags
 ing_buf_rsv/wr/fin                  km_rxw_*             reserve at sop, write at line rate, keep or free
+ing_vlt_req[c] / vlt_ing_rsp[c]     km_vlt_req/rsp_t     VL lookup at s0 with its bank state; fields of the
+                                                         active and (TRANSITION) old bank within
+                                                         ``VLT_LAT``; never waits
+vlt_host_old_busy                   bit                  a queued VL lookup will read the shadow bank: the
+                                                         commit's release and shadow VL writes wait
 ing_red / red_buf                   km_rxdesc_t/deliv_t  accepted frames, delivery verdict
 ing_sync_pcf                        km_pcf_rx_t          well-formed PCF with its SFD stamp
 sync_sch_slot                       km_pcf_slot_t        PCF to send at a dispatch time, or behind the line
@@ -95,6 +103,29 @@ answer never ends another request unless four timeouts came between; two answers
 bus match no tag. Host accesses always address
 the shadow bank (``~active``). VL words have one owner each (acks and answers reads); other units
 snoop writes.
+
+Receive latency
+~~~~~~~~~~~~~~~
+
+From a beat's ingress input register (s0), in core cycles of 2 ns; ``VLT_LAT = 2 × NUM_CH + 2``
+(bench 6, flight 8):
+
+==============================================  ============================================
+path                                            latency
+==============================================  ============================================
+VL lookup to its fields in the channel          at most ``VLT_LAT``
+frame stage: class, admission, window take      ``VLT_LAT`` (bench 12 ns, flight 16 ns)
+verdict                                         eop at the frame stage + 4
+descriptor, host RX stream, VL events           as before the shared table + 2 × NUM_CH
+                                                (bench 8 ns, flight 12 ns)
+PCF fields to the sync engine                   s2, unchanged
+table-bus JIT read-back ack                     at most 4 × NUM_CH + 1 cycles after the
+                                                request (bench 9, flight 13), below
+                                                ``TBUS_TIMEOUT``
+==============================================  ============================================
+
+The redundancy manager decides on SFD times, so first-valid-wins and SKEW_MAX do not move;
+TRANSITION must cover the longer receive path (``units/rx.rst``).
 
 Clocks, resets and crossings
 ----------------------------

@@ -160,7 +160,9 @@ cycles). Time compares are wrap-safe on 40 bits, cycle compares on 32.
 
 Timing of the walk: about 7 core cycles per word with an owner answering in 2 cycles (request,
 answer, result register, next request); flight has 5,129 fixed words plus the tables, about
-72 µs with empty tables; bench about 5 µs. COMMIT_LEAD counts from the end of the walk, so the
+72 µs with empty tables; bench about 5 µs. The JIT words come from the shared VL table, which
+answers in a slot no lookup takes: under receive traffic up to 4 × NUM_CH − 1 more cycles each
+(flight 11, bench 7), so up to 95 µs flight and about 6 µs bench. COMMIT_LEAD counts from the end of the walk, so the
 host writes COMMIT early enough for both.
 
 Built and not built

@@ -5,13 +5,15 @@ Receive filter per channel and the redundancy manager behind it.
 
 ::
 
-  rxm[c] ─► s0 ─► s1 ─► s2 frame stage ─┬─ PCF fields ──────────────► sync engine (not buffered)
-            │      │     class, admit   ├─ beat FIFO (32) ─► writer ─ rsv, beats, fin ─► buf rxw[c]
-            │      │                    └─ eop ─► check c0..c4 ─► verdict FIFO ─┘   │
-            │      └─ window compare ◄── win (8 registers) ◄── acc walker           ▼
-            └─ VL lookup (vltab) ────────┘                           descriptor FIFO (4)
-                                                                          │
-  ing[0..NUM_CH-1] ─► red: merge r0 ─► rs ─► r1 RAM ─► r2 ─► r3 decide ─► output FIFO (8) ─► buf
+  rxm[c] ─► s0 ─► s1 .. s(V-2) ─► s(V-1) ─► s(V) frame stage ─┬─ beat FIFO (32) ─► writer ─ rsv, beats, fin ─► buf rxw[c]
+            │      │ s2: PCF fields ─► sync engine       class, admit  └─ eop ─► check c0..c4 ─► verdict FIFO ─┘   │
+            │      │             window compare ◄── win (8) ◄── acc walker     ▲                                    ▼
+            │      │                                                           │ result FIFO (3)         descriptor FIFO (4)
+            └─ VL lookup ─► req FIFO[c] (2) ─► km_ing_vltab (shared, slot c) ──┘                                    │
+                                                                                                                    │
+  ing[0..NUM_CH-1] ─► red: merge r0 ─► rs ─► r1 RAM ─► r2 ─► r3 decide ─► output FIFO (8) ─► buf ◄───────────────────┘
+
+V = ``VLT_LAT`` = 2 × NUM_CH + 2 (bench 6, flight 8).
 
 Sub-modules
 -----------
@@ -19,7 +21,8 @@ Sub-modules
 ============== ==============================================================================
 module         does
 ============== ==============================================================================
-km_ing_vltab   VL receive fields, one RAM per bank: snoops FLAGS, SIZE, BAG; owns JIT on ch 0
+km_ing_vltab   one instance in km_top for every channel: VL receive fields, one RAM per bank, read
+               in fixed slots; snoops FLAGS, SIZE, BAG; owns JIT
 km_ing_acc     KM_TBL_ACC of the channel (two banks, count word), walker over the active bank
 km_ing_win     NUM_WIN window registers, parallel compare with the SFD time, retire, load
 km_ing_pcf     PCF field extraction and the Ethertype/length/MAC-flag check
@@ -33,23 +36,27 @@ km_rx_fifo     small flop FIFO, first-word fall-through
 Storage
 -------
 
-Per ingress channel (bench / flight). RAM contents are never trusted before a write: a flop
-vector marks VL entries whose FLAGS word was written and receive-state entries written since
-reset (fresh otherwise [R2]). The VL RAMs are one per bank, not a bank address bit, so that
-both banks can be read in the same cycle during TRANSITION.
+Per ingress channel (bench / flight), and the shared VL table once. RAM contents are never
+trusted before a write: a flop vector marks VL entries whose FLAGS word was written and
+receive-state entries written since reset (fresh otherwise [R2]). The VL RAMs are one per bank,
+not a bank address bit, so that both banks can be read in the same cycle during TRANSITION.
 
 ======================== ====== ========================= ============ ==============
 what                     kind   depth x width             bench        flight
 ======================== ====== ========================= ============ ==============
-VL flags (id, cls, ...)  1r1w   2 x NUM_VL x 21           2 x 64 x 21  2 x 1024 x 21
-VL size (mcfl, mfs)      1r1w   2 x NUM_VL x 19           2 x 64 x 19  2 x 1024 x 19
-VL BAG, VL JIT           1r1w   2 x NUM_VL x 32 each      2 x 64 x 32  2 x 1024 x 32
+VL words (shared, once)  1r1w   2 x NUM_VL x 104: flags   2 x 64 x 104 2 x 1024 x 104
+                                21, size 19, BAG 32, JIT
+                                32 under a write mask
+VL written bits (shared) flops  2 NUM_VL                  128          2048
+VL request FIFOs         flops  NUM_CH x 2 x (VL_W + 3)   2 x 2 x 9    3 x 2 x 13
 ACC open, close          1r1w   2 NUM_ACC x 32 each       64 x 32      512 x 32
 ACC VL                   1r1w   2 NUM_ACC x VL_W          64 x 6       512 x 10
 receive state            1r1w   NUM_VL x 64 (tag, PSN,    64 x 64      1024 x 64
                                 base B on 40 bits)
-written / fresh bits     flops  3 NUM_VL                  192          3072
+fresh bits               flops  NUM_VL                    64           1024
 expired bits             flops  NUM_VL                    64           1024
+VL result FIFO           flops  3 x 208 (both banks)      3 x 208      3 x 208
+beat delay line s1..s(V) flops  V x 142                   6 x 142      8 x 142
 beat FIFO                flops  32 x 71                   –            –
 ======================== ====== ========================= ============ ==============
 
@@ -63,17 +70,58 @@ Ingress pipeline
 ======== =====================================================================================
 stage    work
 ======== =====================================================================================
-s0       input register; destination compare with CT_MARKER, PCF ID, station address;
-         VL lookup issued (index = destination low VL_W bits), both banks during TRANSITION
-s1       RAM outputs; window compare of the SFD time against the 8 registers
-s2       frame stage: VL fields registered; class (PCF / VL / BE), unknown VL, station filter,
-         admission to the beat FIFO, window take, byte count, SN (last byte), PCF fields
+s0       input register; destination compare with CT_MARKER, PCF ID, station address; VL
+         lookup request (index = destination low VL_W bits, active and transition) into the
+         channel's request FIFO of the shared table
+s1..     delay line of the beats with their s0 classification, 2 × NUM_CH + 1 stages
+s2       PCF fields (beat number, length, Ethertype, MAC flags), as without the table
+s(V-1)   window compare of the SFD time against the 8 registers
+s(V)     frame stage: VL fields popped from the result FIFO (both banks); class (VL / BE),
+         unknown VL, station filter, admission to the beat FIFO, window take, byte count, SN
+         (last byte)
 c0..c4   at eop of an admitted frame: state read (c0); RAM data, t + JIT − BAG and t − BAG per
          rule set (c1); compares with B and B + BAG per rule set (c2); reasons, verdict and new
          base (c3); verdict out and state write (c4). Verdict 4 cycles after eop
 writer   rsv pulse → ack (ok, head) → beats (first in the ack cycle) → fin (keep, len) with the
          verdict → descriptor to the redundancy manager when kept
 ======== =====================================================================================
+
+Receive latency from s0: the frame stage, admission, verdict, descriptor, host RX stream and VL
+events come V cycles after s0 (bench 12 ns, flight 16 ns; 2 × NUM_CH cycles more than a
+per-channel table read at s0, bench 8 ns, flight 12 ns). PCF fields still leave at s2, so the
+sync engine's receive pipeline figure and the permanence timing do not change.
+
+Shared VL table
+---------------
+
+=========================  ============================================================================
+item                       rule
+=========================  ============================================================================
+request                    at s0 of a VL sop (CT_MARKER, not the PCF ID) into the channel's two-entry
+                           request FIFO, with ``active`` and ``transition`` sampled at s0
+slots                      ``slot_q`` 0, 1, .., NUM_CH − 1, free-running from reset; in slot c the head
+                           of FIFO c reads both bank RAMs (the old one only if its ``transition``)
+latency                    read at most 2 × NUM_CH − 1 cycles after the push; RAM data, bank select and
+                           fields into the channel's result FIFO the cycle after the read, inside
+                           ``VLT_LAT`` = 2 × NUM_CH + 2 cycles from s0
+result FIFO (ingress)      three entries, popped by the VL sop at the frame stage; asserted never empty
+                           there. A missing answer reads as an unknown VL
+request FIFO               two entries; asserted: no push into a full FIFO
+JIT read-back              takes a slot whose channel FIFO is empty: at most 4 × NUM_CH − 1 cycles of
+                           wait, ack 4 × NUM_CH + 1 cycles after the request at most (bench 9, flight
+                           13), below TBUS_TIMEOUT (16); asserted. Without traffic it answers as a
+                           private table (2 cycles)
+writes                     never wait: FLAGS, SIZE and BAG snooped, JIT owned (acked the next cycle),
+                           each into its lane of the shadow bank's word under the write mask
+``vlt_old_busy``           high while a queued or incoming lookup has ``transition`` set or an
+                           ``active`` other than the current one, i.e. will read the shadow bank; the
+                           commit's release and the shadow VL writes after a BANK write wait for it
+                           (``units/host.rst``), at most VLT_LAT cycles
+=========================  ============================================================================
+
+Demand is one lookup per frame, at 10G one per 33.6 cycles per channel on average, against one
+read per cycle for all channels. The FIFO depths rest on a model of 2- and 3-word frames at random
+alignments (sops at least 2 cycles apart), not on a proof; the assertions above watch them.
 
 The input is never backpressured. A frame enters the beat FIFO at sop only with two free
 entries and room for its verdict (4 frames); otherwise it is dropped whole and counted
@@ -173,7 +221,8 @@ over from the previous bank stay until then [S1]. No cycle origin (cc_valid low)
 
 Retire lag, from the port rate of the active bank; during TRANSITION the longer of the old and
 new rates' lags: 128 ns (10G), 512 ns (1G), 4096 ns (100M). It covers the time from a frame's
-SFD to its compare at that rate, so the first TT frame after reset or a rate change finds its
+SFD to its compare at that rate (at 10G about 40 to 50 ns plus 4 × NUM_CH ns for the frame stage
+at s(V)), so the first TT frame after reset or a rate change finds its
 window. For the commit check a window occupies a register from its open
 time to close + lag; with all 8 busy a due window waits (late windows drop frames as TT_DROP).
 
@@ -228,7 +277,8 @@ high, which is the more permissive rule (deliver-all if either bank sets it, the
 SKEW_MAX). A VL that leaves deliver-all, or whose SKEW_MAX grows, can therefore see a redundant
 copy delivered during TRANSITION; no copy is dropped that either bank would deliver. A descriptor
 that reaches the redundancy manager after TRANSITION uses the new bank only, so TRANSITION should
-cover the network delay plus the longest frame at the slowest rate.
+cover the network delay plus the longest frame at the slowest rate, plus the receive path to the
+redundancy manager (V cycles from s0 to the frame stage, above).
 
 Outside TRANSITION the old rule set is never valid. A swap without a commit (bank written while
 disabled) behaves as before, except that the walker restarts on the new bank at once.
@@ -241,10 +291,10 @@ word             owner            here
 ================ ================ ==========================================================
 ACC, ch = CH     km_ingress[CH]   ack and read-back of entry words and the count word;
                                   out-of-range words acked with 0
-VL FLAGS, SIZE   km_buf_mgr       snooped by every ingress (id, flags, MFS, MCFL) and the
+VL FLAGS, SIZE   km_buf_mgr       snooped by the shared VL table (id, flags, MFS, MCFL) and the
                                   redundancy manager (deliver-all)
-VL BAG           km_rc_shaper     snooped by every ingress
-VL JIT           km_ingress[0]    ack and read-back on channel 0, snooped by the others
+VL BAG           km_rc_shaper     snooped by the shared VL table
+VL JIT           km_ing_vltab     ack and read-back (shared table, in a free slot)
 VL SKEW          km_redundancy    ack and read-back
 ================ ================ ==========================================================
 
