@@ -121,7 +121,9 @@ writes                     never wait: FLAGS, SIZE and BAG snooped, JIT owned (a
 
 Demand is one lookup per frame, at 10G one per 33.6 cycles per channel on average, against one
 read per cycle for all channels. The FIFO depths rest on a model of 2- and 3-word frames at random
-alignments (sops at least 2 cycles apart), not on a proof; the assertions above watch them.
+alignments (sops at least 2 cycles apart), not on a proof; the assertions above watch them. Answers
+carry no sequence number: a lost or late answer would shift the pairing of answers and sops on
+that channel until reset, with the tag compare refusing a wrong VL's fields as ``unknown_vl``.
 
 The input is never backpressured. A frame enters the beat FIFO at sop only with two free
 entries and room for its verdict (4 frames); otherwise it is dropped whole and counted
