@@ -35,7 +35,7 @@ module km_ing_vltab_chk
     assert property (@(posedge clk) disable iff (chk_rst) !(req[c].vld && req_full[c]));
     a_pop_slot :
     assert property (@(posedge clk) disable iff (chk_rst) req_pop[c] |-> slot == SLOT_W'(c));
-    // s0 at t, answer into the result FIFO at t + VLT_LAT - 1 at the latest
+    // s0 at t: an answer is pushed by t + VLT_LAT - 1, the head of the FIFO at the frame stage
     a_rsp_lat :
     assert property (@(posedge clk) disable iff (chk_rst)
         req[c].vld && !req_full[c] |-> ##[2:VLT_LAT-1] rsp[c].vld);
@@ -53,7 +53,7 @@ module km_ing_vltab_chk
   a_rsp_onehot :
   assert property (@(posedge clk) disable iff (chk_rst) $onehot0(rsp_vld));
 
-  // a JIT read request is answered within its bound, and by one ack
+  // a JIT read request takes a slot and is acked within its bound
   a_jit_issue :
   assert property (@(posedge clk) disable iff (chk_rst) jit_rd |=> ##[0:JIT_WAIT_MAX] jit_issue);
   a_jit_ack :
