@@ -177,6 +177,79 @@ the stale output held (6,665 of 19,115 stale cycles equal to the last read), the
 ignored, or a blocking write. Each macro-mapped RAM of the bench is written and read in at
 least one of the three tests; what they do not exercise is in the known issues.
 
+RAM wrapper and FIFO unit benches
+---------------------------------
+
+``dv/unit/ram`` (km_ram_1r1w, km_ram_1p) and ``dv/unit/fifo_sync`` (km_fifo_sync), each shape a
+test on the flop model (``unit_ram_<shape>``, ``unit_fifo_sync_<shape>``) and on the macro
+models (``..._asap7``: ``KM_ASAP7_MACROS``, ``dv/macro``, ``--x-assign unique``,
+``+km_macro_random``); one build per bench and path. Expected words come from the reference
+memory (``tb_ram_ref_pkg``: old word on a same-edge read, per-bit mask, bits unwritten since
+reset not compared) and the reference queue (``tb_fifo_ref_pkg``). Stimulus has its own
+generator (xorshift, ``+seed``, seed 1), so it does not move with the design's ``$urandom``
+calls.
+
+==============  =========================================================================
+bench           checks
+==============  =========================================================================
+RAM             every word written then read (last word of 96, 576, 9,216, 20, 48 deep);
+                directed same-address, mask, same-row and buffer sequences on the first,
+                last and a random row; 12,000 random cycles on four hot rows in four
+                write/read mixes; ``rdata`` held on cycles without a read; reset twice with
+                a read pending (contents forgotten, ``rdata`` still from the first edge in
+                reset); on the macro build, macro count and type against the area rule
+FIFO            count, full, not_empty and head against the queue every cycle; directed
+                push into empty, a push on the edge after a pop from k = 1..6 words, full
+                and empty runs; 20,000 random cycles in six push/pop mixes (one pops every
+                cycle); reset when full and half full; storage tiling on the macro build
+==============  =========================================================================
+
+Shapes and the tiling each must get from the area rule (worked out by hand from
+``units/ram.rst``, Macros and the area rule; the rows that are in its instance table agree):
+
+=================================================  =========================================
+shapes (words × bits)                              tiling
+=================================================  =========================================
+1r1w 32×46, 64×64, 64×128, 128×64                  rf32, rf64, rf64 1×2, rf128
+1r1w 256×8, 256×17, 96×32                          rf64 f4, rf128 f2, rf64 f2 (48 rows)
+1r1w 4096×12, 1024×105                             rf128 8×1 f4, rf128 8×2
+1p 576×32, 9216×32, 128×8, 4096×23                 rf128 3 f2, 36 f2, rf32 f4, rf128 16 f2
+1p 256×101, 4096×105, 48×9                         r_256x128, r7_2048x39 2×3, r_64x20
+1r1w 20×13, 1p 20×9; FIFO 4×42, 8×119              flops
+FIFO 32×71                                         2 rf32
+=================================================  =========================================
+
+Cover points, printed with their counts; one with no hit fails the test: read after write,
+first and last word, every word written and read, ``rdata`` held, reset with a read pending;
+1R1W also same-address read and write, partial and empty masks; under a fold also back-to-back
+writes to one row, a read of a neighbour slot after a write, same-row other-slot read and
+write, and the row write buffer as the specification runs it (fill, read of the buffered row,
+that read with a write to the row, merge, replace, held by a write or by a read, drain, reset
+with it full). FIFO: push into empty, push and pop together (also at one word), a push or a
+push and pop on the edge after a pop from three words or more (a storage word on its way to the
+output stage), push to full, pop at full, pop to empty, 2 × DEPTH pops in a row, DEPTH pushes
+in a row, reset not empty and full.
+
+Runs at the first writing (run CPU 0.04 to 0.23 s a test; a build takes 140 to 350 s on the
+loaded shared machine):
+
+* RTL with the FLOP_MAX_BITS rule: the 18 flop tests pass; of the 18 macro tests 6 pass and
+  12 fail on the tiling only (no data error), listed in ``dv/known_failures.txt``. The FIFO
+  tests do not build (no km_fifo_sync).
+* Wrappers with the area rule, folds and the row write buffer: all 36 RAM tests pass, every
+  tiling as the table above.
+* km_fifo_sync: the three flop tests pass; on the macro build 4×42 and 8×119 pass, 32×71 fails
+  on the tiling (flops) under the FLOP_MAX_BITS rule and passes with the area rule.
+* One-line faults applied to scratch copies, each failing every shape it was run on (four
+  folded 1R1W shapes for the buffer, three FIFO shapes): buffer merge mask not ORed, no read
+  overlay from the buffer, buffer drained on a direct-write cycle; FIFO in-flight word and
+  bypass word swapped, stage room not counting the read in flight.
+
+Not run: other seeds; the RAM benches on the km_fifo_sync design state (its RAM wrappers are
+those of the FLOP_MAX_BITS rule). The same-row X of the planned macro models is not in
+``dv/macro`` (units/ram.rst, Open), so the benches check the wrapper's buffer by its data,
+not by an X from the macro.
+
 Transmit-side tests
 -------------------
 
