@@ -3,7 +3,8 @@
 UNIT_FIFO_SYNC_SHAPES := 4x42 8x119 32x71
 UNIT_FIFO_SYNC_SRC := -f rtl/prim/files.f -f rtl/prim/chk.f dv/unit/ram/tb_ram_ref_pkg.sv \
   dv/unit/ram/tb_macro_tag.sv dv/unit/fifo_sync/tb_fifo_ref_pkg.sv \
-  dv/unit/fifo_sync/tb_fifo_sync_shape.sv dv/unit/fifo_sync/tb_fifo_sync.sv
+  dv/unit/fifo_sync/tb_fifo_bench_pkg.sv dv/unit/fifo_sync/tb_fifo_sync_shape.sv \
+  dv/unit/fifo_sync/tb_fifo_sync.sv
 UNIT_FIFO_SYNC_ASAP7_SRC := +define+KM_ASAP7_MACROS --x-assign unique --x-initial unique \
   -f dv/macro/files.f $(UNIT_FIFO_SYNC_SRC)
 UNIT_FIFO_SYNC_SEED := 1
