@@ -1,6 +1,6 @@
 // Stimulus, checks and cover points of the km_fifo_sync bench, one class per shape: a plan of
-// steps, fills, drains and resets run one cycle at a time by the module. In a class so that
-// Verilator compiles the sequences once instead of inlining them at every call.
+// steps, fills, drains and resets run one cycle at a time by the module. In a class so that the
+// sequences are compiled once, not inlined at every call.
 package tb_fifo_bench_pkg;
 
   typedef enum {
