@@ -230,25 +230,28 @@ push and pop on the edge after a pop from three words or more (a storage word on
 output stage), push to full, pop at full, pop to empty, 2 × DEPTH pops in a row, DEPTH pushes
 in a row, reset not empty and full.
 
-Runs at the first writing (run CPU 0.04 to 0.23 s a test; a build takes 140 to 350 s on the
-loaded shared machine):
+``rdata`` held between reads is the km_ram_1p port's contract and, for both wrappers, the hold
+register of units/ram.rst (Wrappers); a read-select flop that comes out of reset pointing at a
+macro shows as ``rdata`` changing with no read, as the idle macro output is fresh noise.
 
-* RTL with the FLOP_MAX_BITS rule: the 18 flop tests pass; of the 18 macro tests 6 pass and
+Runs at the first writing (run CPU 0.04 to 0.23 s a test; a build 75 to 350 s of wall time on
+the shared machine, 4 builds for the 42 tests):
+
+* RTL with the FLOP_MAX_BITS rule: the 18 RAM flop tests pass; of the 18 macro tests 6 pass and
   12 fail on the tiling only (no data error), listed in ``dv/known_failures.txt``. The FIFO
-  tests do not build (no km_fifo_sync).
-* Wrappers with the area rule, folds and the row write buffer: all 36 RAM tests pass, every
-  tiling as the table above.
-* km_fifo_sync: the three flop tests pass; on the macro build 4×42 and 8×119 pass, 32×71 fails
-  on the tiling (flops) under the FLOP_MAX_BITS rule and passes with the area rule.
-* One-line faults applied to scratch copies, each failing every shape it was run on (four
-  folded 1R1W shapes for the buffer, three FIFO shapes): buffer merge mask not ORed, no read
-  overlay from the buffer, buffer drained on a direct-write cycle; FIFO in-flight word and
-  bypass word swapped, stage room not counting the read in flight.
+  tests do not build (no km_fifo_sync); listed too.
+* Wrappers with the area rule, folds and the row write buffer: all 36 RAM tests pass, each
+  tiling as in the table above.
+* km_fifo_sync on the FLOP_MAX_BITS wrappers: 5 of 6 pass, 32×71 on macros fails on the tiling
+  (flops); with the area-rule wrappers all 6 pass.
+* One-line faults applied to scratch copies, each caught on every shape it was run on (four
+  folded 1R1W shapes for the buffer, two 1R1W and two 1P shapes for the reset, the three FIFO
+  shapes): buffer merge mask not ORed, no read overlay from the buffer, buffer drained on a
+  direct-write cycle, read valid reset to 1; FIFO in-flight word and bypass word swapped, stage
+  room not counting the read in flight.
 
-Not run: other seeds; the RAM benches on the km_fifo_sync design state (its RAM wrappers are
-those of the FLOP_MAX_BITS rule). The same-row X of the planned macro models is not in
-``dv/macro`` (units/ram.rst, Open), so the benches check the wrapper's buffer by its data,
-not by an X from the macro.
+Not run: seeds other than 1. The same-row X of the planned macro models is not in ``dv/macro``
+(units/ram.rst, Open), so the benches see the row write buffer through its data only.
 
 Transmit-side tests
 -------------------
