@@ -17,10 +17,6 @@ failures, not counted.
   controller's count check never sees the host's count and walks stale entries instead; with
   stale entries that happen to pass, such an image would be armed. Codes 2 and 5 are
   unreachable from the host.
-* tb_tx_free_by_edge (new, seed 82): at 10 Gbit/s a SHUFFLE entry's RESERVE free-by word 1 ns
-  later than ``H[k+1] - dmin`` with dmin the specification's 74 ns (92 bytes) is accepted and
-  armed; km_host_imgchk uses 73 ns. At 1 Gbit/s (736 ns in both) tb_tx_free_by_edge_1g passes:
-  the same word refused with code 15 at its entry, the exact one accepted.
 
 Not built or not run
 --------------------

@@ -48,9 +48,9 @@ module km_host_imgchk
   localparam logic [SEL_W-1:0] SEL_NEXT = 2'd2;
   localparam int ABS_W = CC_LEN_W + 1;  // free-by time from the entry's cycle start
   localparam int NUM_KIND = 2;  // free-by kinds: 0 RESERVE (w2), 1 PREEMPT (w3)
-  // Shortest TT frame with preamble, IFG and lane pad, 92 byte times, rounded down: a looser
-  // check than any host's rounding. 10G, 1G, 100M.
-  localparam logic [NUM_RATE-1:0][15:0] DMIN_NS = {16'd7360, 16'd736, 16'd73};
+  // dmin: shortest TT frame with preamble, IFG and lane pad, 92 byte times rounded up to ns, as
+  // the host's d[k] is (units/sched.rst, free-by times). 100M, 1G, 10G.
+  localparam logic [NUM_RATE-1:0][15:0] DMIN_NS = {16'd7360, 16'd736, 16'd74};
   // LEAD must cover the staging pipeline: 32 cycles (pop, insert, settle, decision), the buffer
   // read and projection age, and two word times (lane pad, first word into the PHY); it must
   // stay below the cycle length, the walk's reach. COMMIT_LEAD must exceed LEAD by the staging
