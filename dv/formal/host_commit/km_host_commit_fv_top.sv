@@ -67,10 +67,10 @@ module km_host_commit_fv_top
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),
       .irq_o          (irq_o),
-      .swap_q         (u_dut.swap_q),
-      .recheck_q      (u_dut.recheck_q),
-      .trans_end_q    (u_dut.trans_end_q),
-      .trans_over_q   (u_dut.trans_over_q)
+      .swap_q         (u_dut.u_seq.swap_q),
+      .recheck_q      (u_dut.u_seq.recheck_q),
+      .trans_end_q    (u_dut.u_seq.trans_end_q),
+      .trans_over_q   (u_dut.u_seq.trans_over_q)
   );
 
 endmodule

@@ -87,10 +87,10 @@ module tb_host_commit_sva;
       .shadow_locked_o(shadow_locked_o),
       .status_o       (status_o),
       .irq_o          (irq_o),
-      .swap_q         (u_dut.swap_q),
-      .recheck_q      (u_dut.recheck_q),
-      .trans_end_q    (u_dut.trans_end_q),
-      .trans_over_q   (u_dut.trans_over_q)
+      .swap_q         (u_dut.u_seq.swap_q),
+      .recheck_q      (u_dut.u_seq.recheck_q),
+      .trans_end_q    (u_dut.u_seq.trans_end_q),
+      .trans_over_q   (u_dut.u_seq.trans_over_q)
   );
 
   // CRC-32 (IEEE, reflected), one 32-bit word as four bytes, least significant first
