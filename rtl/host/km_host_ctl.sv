@@ -31,6 +31,8 @@ module km_host_ctl
     output logic         [31:0] cmt_tb_rdata_o,
     // table bus, opened once the owners have cleared their tables after reset
     input  logic                tbus_open_i,
+    // shared VL table: a lookup still reads the bank a BANK write retired (at most VLT_LAT)
+    input  logic                vlt_old_busy_i,
     output km_tbus_req_t        host_all_tbus_o,
     input  km_tbus_rsp_t        all_host_tbus_i
 );
@@ -66,6 +68,7 @@ module km_host_ctl
   logic         [          31:0] tb_rdata;
   logic                          tb_start;
   logic                          host_tb_want;
+  logic                          vl_wr_hold;
   logic                          grant_cmt;
   logic                          owner_cmt_q;  // the bus request in flight is the commit's
   logic                          host_tb_done;
@@ -167,7 +170,10 @@ module km_host_ctl
   // ---------------------------------------------------------------- table bus
   // Host and commit alternate when both wait, so neither starves the other. Nothing is issued
   // during the clear after reset, so no owner answers late into a later request.
-  assign host_tb_want = vld_s1 && !local_s1;
+  // After a BANK write the shared VL table may still serve lookups from the retired bank, now
+  // the shadow: a shadow VL write waits until those have read it.
+  assign vl_wr_hold   = vld_s1 && !local_s1 && req_s1.we && win_s1 == WIN_VL && vlt_old_busy_i;
+  assign host_tb_want = vld_s1 && !local_s1 && !vl_wr_hold;
   assign grant_cmt    = cmt_tb_vld_i && (!host_tb_want || !owner_cmt_q);
   assign tb_start     = tb_idle && tbus_open_i && (host_tb_want || cmt_tb_vld_i);
   assign cmt_tb_rdy_o = tb_idle && tbus_open_i && grant_cmt;

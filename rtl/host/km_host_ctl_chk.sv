@@ -14,6 +14,7 @@ module km_host_ctl_chk
     input logic         cmt_tb_done_o,
     input logic         host_tb_done,
     input logic         tbus_open_i,
+    input logic         vl_wr_hold,
     /* verilator lint_off UNUSEDSIGNAL */  // vld, we and tbl are checked
     input km_tbus_req_t host_all_tbus_o
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +40,21 @@ module km_host_ctl_chk
       tbus_open_i
   ));
 
+  // the shared VL table's old-bank reads end within VLT_LAT cycles of the BANK write
+  localparam int HOLD_W = $clog2(VLT_LAT + 2);
+  logic [HOLD_W-1:0] hold_cnt_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_cnt_q <= '0;
+    else if (!vl_wr_hold) hold_cnt_q <= '0;
+    else if (hold_cnt_q <= HOLD_W'(VLT_LAT)) hold_cnt_q <= hold_cnt_q + 1'b1;
+  end
+
+  a_vl_wr_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) vl_wr_hold |-> hold_cnt_q < HOLD_W'(VLT_LAT));
+
+  a_vl_wr_hold_unlocked :  // a locked shadow refuses the write at once, it never waits
+  assert property (@(posedge clk) disable iff (!rst_n) vl_wr_hold |-> !shadow_locked_i);
+
   a_one_answer_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(cmt_tb_done_o && host_tb_done));
 
@@ -54,5 +70,6 @@ bind km_host_ctl km_host_ctl_chk u_km_host_ctl_chk (
     .cmt_tb_done_o  (cmt_tb_done_o),
     .host_tb_done   (host_tb_done),
     .tbus_open_i    (tbus_open_i),
+    .vl_wr_hold     (vl_wr_hold),
     .host_all_tbus_o(host_all_tbus_o)
 );

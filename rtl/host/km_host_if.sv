@@ -149,6 +149,7 @@ module km_host_if
       .cmt_tb_timeout_o(cmt_tb_timeout),
       .cmt_tb_rdata_o  (cmt_tb_rdata),
       .tbus_open_i     (buf_host_init_done_i),
+      .vlt_old_busy_i  (vlt_host_old_busy_i),
       .host_all_tbus_o (host_all_tbus_o),
       .all_host_tbus_i (all_host_tbus_i)
   );

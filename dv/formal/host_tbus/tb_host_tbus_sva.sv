@@ -90,6 +90,7 @@ module tb_host_tbus_sva;
       .cmt_tb_timeout_o(cmt_tb_timeout_o),
       .cmt_tb_rdata_o  (cmt_tb_rdata_o),
       .tbus_open_i     (tbus_open_i),
+      .vlt_old_busy_i  (1'b0),
       .host_all_tbus_o (host_all_tbus_o),
       .all_host_tbus_i (all_host_tbus_i)
   );
