@@ -5,3 +5,4 @@ rtl/host/km_host_regs_chk.sv
 rtl/host/km_host_wb_chk.sv
 rtl/host/km_host_commit_chk.sv
 rtl/host/km_host_ctl_chk.sv
+rtl/host/km_host_if_chk.sv
