@@ -640,38 +640,51 @@ built for (a late answer with fewer than four timeouts since its request).
      - The tag repeats after four timeouts: an owner still busy after four timed-out requests
        (about 72 cycles of queued host requests) answers with the tag of a later request, which
        takes that answer as its own.
-     - Open. Proposed: an ack bound asserted in every owner (answer within TBUS_TIMEOUT − 1
-       cycles of ``vld``) and a timeout that is sticky and reported rather than rotated.
-     - none yet
+     - Not a fault of the block: the tag comes round only for an owner that answers more than
+       four timeouts (4 × 17 cycles) late. Every word the request stage sends has one owner,
+       answering in a fixed few cycles (``units/host.rst``, table bus), so no request times out.
+       The master's own limit stays; the bound (TBUS_TIMEOUT − 1) is asserted at the block.
+     - ``km_host_if_chk`` a_answer_bound in every top-level test; formal_host_tbus.cover
+       (c_late_ack_past_limit) shows the master's limit
    * - Q2
      - C
      - The tag rotates only on a timeout, so two answers to one request from two owners (an
        address decoded by both) carry one tag: the OR of acks matches and the OR of data is
        taken; a second answer arriving later ends the next request.
-     - Open. Proposed: one-hot owner decode asserted; a sequence tag that moves on every request.
-     - none yet
+     - Not a fault of the block: no word has two owners (owner table in ``units/host.rst``;
+       snooping units never answer). A second answer in a later cycle is asserted against;
+       two in one cycle cannot be told apart on the OR-ed bus and rest on the decode.
+     - ``km_host_if_chk`` a_one_answer in every top-level test
    * - Q3
      - M
      - A late answer in the cycle the current owner answers ORs two tags into an ack that
        matches none: the current request times out although its write landed.
-     - Open (same fix as Q2: per-owner acks).
-     - none yet
+     - Not a fault of the block: a late answer comes only after a timeout, and none occurs (Q1).
+       With a contract-breaking owner the master behaves as stated (``units/host.rst``).
+     - ``km_host_if_chk`` a_answer_bound; formal_host_tbus.cover (c_late_ack_collision)
    * - Q4
      - C
      - A table word that another unit copies by snooping the write could diverge from its
        owner's word when the owner refuses or times out; the commit CRC reads the owner's.
-     - Open: to be checked against the RTL (which units snoop table writes).
-     - none yet
+     - Not a fault: the snooping units (ingress, redundancy, shaper, diagnosis) take the write
+       in its request cycle, into the shadow bank as the owner does; the range checks and the
+       lock refuse a word before the bus for owner and snoopers alike; owners refuse no word
+       that reaches them and do not time out (Q1); no bank change falls between a write's
+       request and its answer.
+     - reasoning on the RTL (``units/host.rst``, table bus); a_answer_bound
    * - Q5
      - C
      - A reset of one side of the host's clock crossing while a request is outstanding: the
        response FIFO's pointers restart on one side only, and answers shift by one.
-     - Open: the Wishbone and core resets are to be checked against the crossing FIFOs'
-       reset rule.
-     - none yet
+     - Not a fault of the block: km_top asserts both resets together (one reset, a
+       ``km_rst_sync`` per clock, asynchronous assert), clearing both FIFO sides, the master and
+       every owner at once; the release order does not matter (``units/host.rst``). Stated as
+       km_host_if's rule.
+     - reasoning on the RTL; formal_host_tbus (core reset at any time)
    * - Q6
      - m
      - Unstated: the host's answer to a timeout (ERR), an ack on the timeout cycle, a commit
        image read that times out, reads with side effects (READ_CLEAR) on a timeout.
-     - Open: to be stated in ``units/host.rst``.
-     - none yet
+     - Stated in ``units/host.rst`` (table bus): ERR with zero data, code 9 for an image read,
+       an ack in the last wait cycle is the answer, a READ_CLEAR read does not time out.
+     - formal_host_tbus.prove (a_result: ERR data and timeout) and .cover (c_ack_last)

@@ -187,9 +187,9 @@ Timing
 Weaknesses
 ----------
 
-* File length: km_host_commit.sv has 686 lines that are neither blank nor comment, past the
-  house limit of about 600 lines of logic; km_buf_txq.sv, km_buf_mgr.sv and km_top.sv have 610 to
-  617 such lines (ports and instances included). Not split yet.
+* File length: km_buf_txq.sv, km_buf_mgr.sv and km_top.sv have 610 to 617 lines that are
+  neither blank nor comment (ports and instances included), past the house limit of about 600
+  lines of logic. Not split yet.
 * unit_tt_sched on seeds outside the suite (12-41, run once by hand): seed 18 fails on a PCF at
   1 Gbit/s starting before its earliest projected launch, seed 32 on the scheduler idle at
   100 Mbit/s with a fitting queue head. Not diagnosed; a failing seed is a bug until shown

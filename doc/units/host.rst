@@ -24,14 +24,17 @@ km_host_wb      WB B4 pipelined slave; two ``km_async_fifo`` (8 deep) for reques
 km_host_ctl     request stage: window decode and range checks, one table-bus request at a time,
                 none before the buffer's VL-table clear after reset is done (no owner answers
                 late into a later request), response register; ERR without a bus cycle for
-                anything refused locally
+                anything refused locally; a shadow VL write waits while ``vlt_old_busy`` is high
+                (below)
 km_host_regs    every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
 km_host_tbus    table-bus master: ``vld`` pulse of the one-hot tag, ack equal to that tag or
                 timeout after TBUS_TIMEOUT (16) cycles; the tag rotates after each timeout, so
                 a late answer (the old tag) is ignored
 km_host_irq     status set on source rising edges, W1C, enable, registered level
 km_host_skid    registered two-entry skid stage, full throughput, readyLatency 0
-km_host_commit  bank commit: lock, image walk and CRC, arming, swap, TRANSITION, active bank
+km_host_commit  bank commit: lock, image walk and CRC, checks, steps, status and interrupts
+km_host_commit_ commit sequencer: reach tracker, arming and moves, point of no return, swap,
+seq             TRANSITION, release of the retired bank, active bank
 km_host_imgchk  image checks on the word stream: dispatch order and range, acceptance order,
                 window-register occupancy
 ==============  ===============================================================================
@@ -44,6 +47,55 @@ the read mux is registered, then the write merges byte selects into that value (
 two cycles, 250 M/s, above the Wishbone rate). A window access holds the stage until the owner's
 ack or the timeout. When ``wb_cyc_i`` drops, everything in flight is counted as stale and its
 responses are drained without ACK, so a new cycle never receives an old answer.
+
+Table bus
+---------
+
+Every word the request stage sends has exactly one owner; the range checks refuse the rest
+(ERR, no bus cycle). Owners answer in a fixed few cycles, behind at most one lookup or walk read
+of their RAM, so in the block no request times out and no answer comes late. Units that copy a
+word snoop its write in the request cycle, into the shadow bank as the owner does; neither
+refuses a word the range checks passed, and no bank changes between a write's request and its
+answer (a BANK write is a later host request; a swap needs the lock, which refuses writes).
+
+=====================  ===========================================  ============================
+table, words           owner (answers)                              snooped by
+=====================  ===========================================  ============================
+VL 8v + 0, 1           km_buf_vltab                                 ingress (all channels),
+                                                                    redundancy, shaper
+                                                                    (rc_depth), diagnosis
+VL 8v + 2 (BAG)        km_rcs_tbl                                   ingress (all channels)
+VL 8v + 3 (jitter)     km_ing_vltab of channel 0                    ingress (other channels)
+VL 8v + 4 (SKEW_MAX)   km_red_vltab                                 –
+DISP, channel c        km_sch_walk of c                             –
+ACC, channel c         km_ing_acc of c                              –
+STAT                   km_stats                                     –
+SYNC                   km_sync_log (every word; writes ignored)     –
+=====================  ===========================================  ============================
+
+Answers the master gives:
+
+* timeout (no ack in TBUS_TIMEOUT cycles after ``vld``): the host gets ERR with zero data; an
+  image read gets commit code 9 (the walk stops, COMMIT_ERR). The tag moves on.
+* an ack in the last wait cycle is the answer, not a timeout; the tag stays.
+* a read with a side effect (a counter read with READ_CLEAR set) that timed out would have
+  cleared the counter with its value lost; the statistics unit answers in fixed time, well
+  inside TBUS_TIMEOUT, so it does not time out.
+* the tag's protection ends after four timeouts (a late answer then ends a later request), and
+  a late answer in the cycle of the current one ORs two tags and the current request times out.
+  Both need an owner that breaks the bus contract; ``km_host_if_chk`` asserts that none does.
+
+Reset: ``rst_n`` and ``rst_wb_n`` are asserted together. km_top takes both from one reset through
+a ``km_rst_sync`` each (asynchronous assert), so both FIFO sides, the Wishbone-side counts,
+km_host_ctl, the master and every owner clear in the same instant and no request survives. The
+release differs by a few cycles of each clock: the request FIFO is empty (STALL is high in the
+Wishbone reset and the cycle after), and pointers count from zero on both sides, so either side
+may leave reset first.
+
+Shared VL table: after a BANK write (disabled, unlocked) its lookups still queued or in their
+slot may read the retired bank, now the shadow; ``vlt_old_busy`` is high until they have, at most
+VLT_LAT cycles. A shadow VL write waits in the request stage while it is high; other requests and
+commit reads do not (a locked shadow refuses the write at once).
 
 Bank and rates
 --------------
@@ -199,7 +251,8 @@ within TBUS_TIMEOUT + 1, no ack outside a request, an ack equal to the request's
 zero without ack, ``vld`` one-hot or zero; skid stability on both
 sides and depth ≤ 2; STALL high in the Wishbone reset; no table-bus request before the clear
 is done; on the BANK register view, swap exactly on a change and only while
-disabled; irq level equal to OR(status & enable). ``km_host_commit_chk``: a commit swap only in the cycle after
+disabled; irq level equal to OR(status & enable). ``km_host_if_chk``, at the block's table-bus
+ports: every request answered within TBUS_TIMEOUT − 1 cycles of ``vld``, and no second answer. ``km_host_commit_chk``: a commit swap only in the cycle after
 the armed target's ``cc_pulse``, a direct swap only unlocked and disabled; from FROZEN on no
 COMMIT_CYCLE re-check but a jump's, the target unchanged, no code 13, no failure but 11 or 12,
 and the target's ``cc_pulse`` swaps; arming and moves only with ``settle_busy`` low; swap exactly when
@@ -207,4 +260,5 @@ active changes, armed and transition only while locked, no COMMIT while locked, 
 stable while locked, one CRC step per image word, the whole image (count from the counts read)
 before arming, image-read request held until taken and one in flight. ``km_host_ctl_chk``: no
 table write reaches VL, DISP or ACC while locked, commit requests are reads, each answer goes to
-one requester.
+one requester; a shadow VL write waits at most VLT_LAT cycles for ``vlt_old_busy``, and only
+unlocked.
