@@ -417,8 +417,6 @@ module km_host_commit
   end
 
   assign cc_len_err = cc_len_diff_q && (reading || state_q == ST_DRAIN);
-  // Without sync the cycle number may not be the network's: the target reached without it fails;
-  // a new cycle origin when sync returns is a jump and re-checks the lead.
 
   km_host_imgchk u_imgchk (
       .clk         (clk),
