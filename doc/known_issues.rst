@@ -10,10 +10,6 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* tb_tx_free_by_edge (new, seed 82): at 10 Gbit/s a SHUFFLE entry's RESERVE free-by word 1 ns
-  later than ``H[k+1] - dmin`` with dmin the specification's 74 ns (92 bytes) is accepted and
-  armed; km_host_imgchk uses 73 ns. At 1 Gbit/s (736 ns in both) tb_tx_free_by_edge_1g passes:
-  the same word refused with code 15 at its entry, the exact one accepted.
 
 Not built or not run
 --------------------
@@ -185,9 +181,9 @@ Timing
 Weaknesses
 ----------
 
-* File length: km_host_commit.sv has 686 lines that are neither blank nor comment, past the
-  house limit of about 600 lines of logic; km_buf_txq.sv, km_buf_mgr.sv and km_top.sv have 610 to
-  617 such lines (ports and instances included). Not split yet.
+* File length: km_buf_txq.sv, km_buf_mgr.sv and km_top.sv have 610 to 617 lines that are
+  neither blank nor comment (ports and instances included), past the house limit of about 600
+  lines of logic. Not split yet.
 * unit_tt_sched on seeds outside the suite (12-41, run once by hand): seed 18 fails on a PCF at
   1 Gbit/s starting before its earliest projected launch, seed 32 on the scheduler idle at
   100 Mbit/s with a fitting queue head. Not diagnosed; a failing seed is a bug until shown
