@@ -52,10 +52,13 @@ elab_%:
 # the first top-level test of each configuration builds the bench that the others reuse, so the
 # rest can run in parallel
 TESTS_FIRST := tb_be_loop tb_flight_smoke
+# the longest runs start first, so that the last minutes do not leave cores idle
+TESTS_LONG := tb_tx_tt_1g tb_commit_load_flight tb_tx_resv_mix_100m tb_commit_load tb_tx_tt_10g
+TESTS_REST := $(filter $(TESTS_LONG),$(TESTS)) $(filter-out $(TESTS_FIRST) $(TESTS_LONG),$(TESTS))
 test:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -k $(addprefix run_,$(filter $(TESTS_FIRST),$(TESTS))); true
-	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter-out $(TESTS_FIRST),$(TESTS))); true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(filter $(TESTS_FIRST),$(TESTS))); true
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix run_,$(TESTS_REST)); true
 	@dv/scripts/summary.sh $(BUILD) $(TESTS)
 
 # ---------------------------------------------------------------- mutants

@@ -42,14 +42,24 @@ report=$out/report.txt
 # the compiler cache for the mutants
 base=$out/base
 copy_repo "$base"
-for t in $(echo "$sel" | cut -f7 | grep -vx eqy | sort -u); do
-  res=$(run_test "$base" "$t")
-  printf 'base\t%s\t%s\t%s\n' "$t" "$res" "$(cat "$base/build/$t/time" 2> /dev/null)" | tee -a "$report"
-  case $res in PASS*) ;; *) fail=1 ;; esac
+base_test() {  # $1 test
+  res=$(run_test "$base" "$1")
+  printf 'base\t%s\t%s\t%s\n' "$1" "$res" "$(cat "$base/build/$1/time" 2> /dev/null)" > "$base/$1.row"
+}
+# MUTANT_JOBS copies at a time (default: the cores this process may use); each build is -j 2
+jobs=${MUTANT_JOBS:-$(nproc)}
+pool_wait() { while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done; }
+base_tests=$(echo "$sel" | cut -f7 | grep -vx eqy | sort -u)
+for t in $base_tests; do pool_wait; base_test "$t" & done
+wait
+for t in $base_tests; do
+  cat "$base/$t.row" 2> /dev/null | tee -a "$report" || printf 'base\t%s\tFAIL no row\n' "$t" | tee -a "$report"
+  grep -q "	PASS" "$base/$t.row" 2> /dev/null || fail=1
 done
 
-while IFS=$'\t' read -r id kind file line old new test note; do
-  dir=$out/$id
+mutant() {  # one table row; writes $out/<id>.row
+  local id=$1 kind=$2 file=$3 line=$4 old=$5 new=$6 test=$7 note=$8
+  local dir=$out/$id hits verdict res
   copy_repo "$dir"
   hits=$(awk -v n="$line" -v s="$old" 'NR == n { c = 0; t = $0
     while ((i = index(t, s)) > 0) { c++; t = substr(t, i + length(s)) } print c }' "$file")
@@ -78,15 +88,26 @@ while IFS=$'\t' read -r id kind file line old new test note; do
     fi
   fi
   if [ "$verdict" = SURVIVED ]; then
-    case $note in
-      waived:*) verdict="SURVIVED (waived)" ;;
-      *) fail=1 ;;
-    esac
+    case $note in waived:*) verdict="SURVIVED (waived)" ;; esac
   fi
-  case $verdict in ERROR*) fail=1 ;; esac
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$line" "$test" "$verdict" \
-    "$(cat "$dir/build/$test/time" 2> /dev/null)" | tee -a "$report"
-done <<< "$sel"
+    "$(cat "$dir/build/$test/time" 2> /dev/null)" > "$dir.row"
+}
+
+# the slowest first: mutants of the top-level bench rebuild the most
+ids=()
+while IFS=$'\t' read -r id kind file line old new test note; do
+  ids+=("$id")
+  pool_wait
+  mutant "$id" "$kind" "$file" "$line" "$old" "$new" "$test" "$note" < /dev/null &
+done <<< "$(echo "$sel" | awk -F'\t' '{ print ($7 ~ /^tb_/ ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1 | cut -f2-)"
+wait
+for id in "${ids[@]}"; do
+  row=$(cat "$out/$id.row" 2> /dev/null || printf '%s\t-\t-\t-\tERROR no verdict' "$id")
+  echo "$row" | tee -a "$report"
+  verdict=$(echo "$row" | cut -f5)
+  case $verdict in SURVIVED | ERROR*) fail=1 ;; esac
+done
 
 n() { grep -v '^base' "$report" | cut -f5 | grep -c "^$1"; }
 echo "mutants: $(n KILLED) killed, $(n EQUIVALENT) equivalent, $(n 'SURVIVED (waived)') waived," \

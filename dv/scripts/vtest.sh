@@ -13,7 +13,7 @@ optargs=(-CFLAGS -O1); covargs=(); covrun=()
 if [ "${COVERAGE:-0}" = 1 ]; then
   covargs=(--coverage-line --coverage-user dv/coverage.vlt)
   # -O0 for the run-once code: the coverage points' registration is one very large function
-  optargs=(-MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0)
+  optargs=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0)
   covrun=(+verilator+coverage+file+build/$name/coverage.dat)
 fi
 out=build/$name
