@@ -8,7 +8,7 @@ per-channel queues and readers, the RX writers, RX queues and host RX readers, a
 
   host tx tt ─► txw tt ─┬─ reserve ─┐                     ┌─► txq[c]: TT rings ─ ttpop ◄─ sch[c]
   host tx rc ─► txw rc ─┤ (diag) ◄──┤ cells: link RAM,    │          RC0..3, BE   cmd ◄─ sch[c]
-  host tx be ─► txw be ─┘           │ free list, spares,  │          done, flush ◄─ txm[c], settle
+  host tx be ─► txw be ─┘           │ free lists, spares, │          done, flush ◄─ txm[c], settle
      │  lookup, SN                  │ descriptor RAM,     │             │ job
      ▼                              │ pools, releases ◄───┼── releases ─┤
   vltab: FLAGS, SIZE x 2 banks      │                     │             ▼
@@ -27,7 +27,7 @@ Sub-modules
 module         does
 =============  ===============================================================================
 km_buf_sram    two km_ram_1p banks, a two-tier round-robin arbiter per bank
-km_buf_cells   link RAM, free list, spare-cell FIFO, descriptor RAM, pools, release pipeline
+km_buf_cells   link RAM, free lists A and B, spare-cell FIFO, descriptor RAM, pools, release pipeline
 km_buf_vltab   VL FLAGS and SIZE words (two banks), table bus, lookups, SN RAM, disable flush
 km_buf_settle  commit settle of the TT rings: copies, RC moves, flushes (below)
 km_buf_wreng   beat-to-word gathering, cell chaining, one spare cell (used by txw and rxw)
@@ -97,9 +97,8 @@ Load at 10 Gbit/s on every flight channel (a cell per 25.6 cycles per direction)
 RX writer holds up to four words and needs a free slot only for a full word, so a beat every
 cycle is taken. Link read: TX readers at most 3/8 (one per 8 beats), pops one per cycle in the
 rest, RX writers need at most 3/8. Link write: RX writers at most 3/8 and one splice per frame.
-Releases issue one per cycle (a refcount write-back is forwarded to a following release of the
-same frame); a free holds the pipe for its splice, 3 cycles in all. A settle's refcount add
-takes a release slot, ahead of releases.
+Releases and adds issue one per 2 cycles, a free included (below). A settle's refcount add takes
+a release slot, ahead of releases.
 
 Pools and reservations
 ----------------------
@@ -107,16 +106,39 @@ Pools and reservations
 Six pools: 0 TX tt, 1 TX rc, 2 TX be, 3 RX tt, 4 RX rc, 5 RX be. A pool count holds its
 reserved cells plus the cells of its frames. At sop a writer reserves MAX_FRAME_CELLS (24); one
 reservation per cycle over all writers, RX writers first. It succeeds when the pool stays within
-``pool_limit`` and the sum of pools within NUM_CELLS - 1 - 8 - NUM_WR, which keeps the free-list
-sentinel, the spare FIFO and one spare per writer out of the count, so a reserved cell always
-exists. A host writer holds ready low until its reservation succeeds; an RX writer answers
+``pool_limit`` and the sum of pools within NUM_CELLS - 2 - 8 - NUM_WR, which keeps the two
+free-list sentinels, the spare FIFO and one spare per writer out of the count, so a reserved cell
+always exists. A host writer holds ready low until its reservation succeeds; an RX writer answers
 ``ok = 0``. At the end of the frame the descriptor write returns 24 - n; the free returns n.
 
-Cells come from an eight-entry FIFO filled from the free-list head, one pop per cycle (the link
-RAM output addresses the next read); host writers may not take its last NUM_CH cells. Every
-writer keeps one spare cell: a new cell is the spare and the spare is refilled in the
-background, so a cell boundary never waits. The free list keeps one cell (sentinel) so a splice
-never races a pop; a frame's chain joins the list tail with one link write.
+Free lists. Two lists, A and B, each with head (a register), tail, count and a sentinel cell;
+init links the even cells into A and the odd ones into B. A list pops at t (reads
+``link[head]``), loads its head from the link RAM at t+1 and may pop again at t+2, so no RAM
+output reaches a RAM address in one cycle. A pop takes an idle list with two cells or more (A on
+a tie): one pop per cycle while both have cells, 0.5 per cycle when one is down to its sentinel.
+Demand at minimum frames, three 10G receivers and three host writers: 0.835 pops a cycle, and TX
+readers, ahead of pops on the link read port, 0.117. A splice joins the list with fewer cells
+(compare registered), so the lists differ by at most one chain (24 cells). A splice writes
+``link[tail]`` and the tail only, a pop loads the head only, and a list pops only with two
+cells, so a splice never writes the word a pending pop reads (asserted).
+
+Cells come from an eight-entry FIFO filled by the pops, line clients first: host writers may not
+take its last NUM_CH cells. Host readers, last on the link read port, get the cycles pops leave
+(about 0.05 a cycle at full host write load). Every writer keeps one spare cell: a new cell is
+the spare and the spare is refilled in the background. An RX writer never meets a cell boundary
+without its spare (asserted: its spare comes back within a cell time at 10G, and no beat is
+lost); a host writer can, and holds ready low until it has one.
+
+Release pipeline. Issue reads the descriptor; s1 gets the word, s2 holds it in a register and
+decides: refcount write-back, or a free. A free hands head, tail, count and pool to a two-entry
+splice queue and the pipe goes on; the splice waits only for RX writers on the link write port.
+Issue waits while s1 is busy (one release or add per 2 cycles) and stops only when the splice
+queue is full, a free in s2 counted in. A release issued 2 cycles after another of the same
+descriptor reads on the edge of the first one's write-back and gets the old word, so s1 compares
+its head with the previous cycle's write-back and takes that word into s2; with issue every 2
+cycles no other write-back comes between (covered in ``km_buf_cells_chk``). Per 33.6-cycle
+minimum frame time at 10G: six frees at 2 cycles, 3 TX descriptor reads ahead of them and, in a
+post-swap pass, up to 9.6 cycles of adds: 24.6 of 33.6.
 
 Pool room is compared from registers: "one more reservation fits" and "two more fit", the
 second used in the cycle after a reservation into the same pool, so the compare stays off the
@@ -259,9 +281,13 @@ Settle engine, one settle in flight; a triggered settle goes before the pass's n
 
 ::
 
-  IDLE ─► VLRD ─► PROBE ─► DECIDE ─► APP ─► ACT ─► ADD ─► RCD ─► WRITE ─► IDLE
-          N words  row v,    frames of  copies  actions one per  one per  one ring write per
-          (lock v) every ch  the rows   (slots)         frame    RC frame channel, unlock v
+  IDLE ─► VLRD     ─► VLWAIT   ─► VLDAT  ─► PROBE    ─► DECIDE    ─► APP
+          N words     register    decode    row v,      frames of    copies
+          (lock v)                          every ch    the rows     (slots)
+
+    ─► ACT     ─► ADD     ─► RCD      ─► WRITE              ─► IDLE
+       actions    one per    one per     one ring write per
+                  frame      RC frame    channel, unlock v
 
 DECIDE, APP and ACT are one registered step each (frames; copies and their ring slots; actions
 and refcount deltas), so no decision path spans more than one of them. Timed alone in the
@@ -294,10 +320,13 @@ the shaper (no second ``KM_VC_TX``).
 
 Cost. A ring entry adds its bound mask, *moved*, *copy* and their 2-bit epoch: rows of 64 x 53
 bench, 1,024 x 63 flight. Per settle: one VL word read, one ring read and at most one write per
-channel, one release-pipeline slot per frame. A settle takes about 13 cycles; the post-swap
-pass 128 + 13 NUM_VL cycles (bench 1.9 µs, flight 27 µs), the undo pass 13 NUM_VL; a triggered
-pop waits at most NUM_CH + 1 settles (about 100 ns, asserted in ``km_buf_settle_chk`` outside a
-swap or epoch step), far inside LEAD. Also asserted there: no swap and epoch step in one cycle;
+channel, one release-pipeline slot per frame. A settle takes at most SETTLE_MAX = 17 + NUM_CH cycles
+(bench 19, flight 20; 13 steps, 1 for the VL word register, 2 for two adds at one per 2 cycles,
+1 + NUM_CH for an add behind an issued release and the TX descriptor reads), asserted per settle
+in ``km_buf_settle_chk``. The post-swap pass takes 128 + SETTLE_MAX × NUM_VL cycles (bench
+2.7 µs, flight 41 µs), the undo pass SETTLE_MAX × NUM_VL; a triggered pop waits at most NUM_CH + 1
+settles, (NUM_CH + 1) × SETTLE_MAX cycles (bench 114 ns, flight 160 ns, asserted outside a swap
+or epoch step), which the code-16 LEAD minimum counts (``units/sched.rst``). Also asserted there: no swap and epoch step in one cycle;
 at most two epoch steps while ``settle_busy`` stays high (a pass's own, then one failure); a
 settle never writes back a mark of another epoch; a post-swap pass settle keeps no mark.
 

@@ -77,14 +77,19 @@ selector 1 and its own offset; any other has ``off[k] <= H[k] <= max(off[k], H[k
 (the last against ``H[0] +`` cycle length), ``dmin`` the 92-byte time (74, 736, 7360 ns).
 Failing that is code 15. Code 16, per channel with entries, at the shadow rate:
 
-======================================= ============================ =====================
+======================================= ============================ ==============================
 LEAD covers                             term                         10G / 1G / 100M, ns
-======================================= ============================ =====================
-pop, insert, 6 settle cycles, decision  32 cycles                    64 / 64 / 64
+======================================= ============================ ==============================
+pop, insert, decision; a pop held for   26 + (NUM_CH + 1) ×          bench 166 / 166 / 166,
+NUM_CH + 1 settles                      SETTLE_MAX cycles            flight 212 / 212 / 212
 buffer read, projection age             48 ns                        48 / 48 / 48
 lane pad, first word into the PHY       2 word times                 14 / 128 / 1,280
-minimum (``LEAD`` below it: code 16)                                 126 / 240 / 1,392
-======================================= ============================ =====================
+minimum (``LEAD`` below it: code 16)                                 bench 228 / 342 / 1,494,
+                                                                     flight 274 / 388 / 1,540
+======================================= ============================ ==============================
+
+SETTLE_MAX = 17 + NUM_CH cycles (bench 19, flight 20) is the longest settle (``units/buf.rst``);
+a pop triggered in a commit waits for the settle in flight and one per channel.
 
 Also code 16: ``LEAD >=`` the cycle length (the walk, at most one cycle ahead, could not reach
 the entry), or ``COMMIT_LEAD <= LEAD + 64 ns``; so at arming no entry of the target cycle has

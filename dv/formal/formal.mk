@@ -75,7 +75,8 @@ run_formal_sva_host_tbus_late:
 
 run_formal_sva_host_commit:
 	dv/scripts/vtest.sh formal_sva_host_commit tb_host_commit_sva --timescale 1ns/1ps \
-	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/host/km_host_pkg.sv rtl/prim/km_crc32_64.sv \
-	  rtl/host/km_host_imgchk.sv rtl/host/km_host_commit.sv rtl/host/km_host_commit_chk.sv \
+	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/buf/km_buf_pkg.sv rtl/host/km_host_pkg.sv \
+	  rtl/prim/km_crc32_64.sv rtl/host/km_host_imgchk.sv rtl/host/km_host_commit.sv \
+	  rtl/host/km_host_commit_chk.sv \
 	  dv/formal/host_commit/km_host_commit_fv.sv dv/formal/host_commit/tb_host_commit_sva.sv \
 	  -- +seed=23

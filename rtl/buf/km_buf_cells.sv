@@ -1,5 +1,5 @@
-// Cell management: link RAM, free list with O(1) chain splice, spare-cell FIFO, descriptor RAM,
-// pool counts with sop reservations [R7], and the release pipeline (refcount, free at zero;
+// Cell management: link RAM, two free lists with O(1) chain splice, spare-cell FIFO, descriptor
+// RAM, pool counts with sop reservations [R7], and the release pipeline (refcount, free at zero;
 // refcount adds for frames moved at a commit).
 module km_buf_cells
   import km_pkg::*;
@@ -55,15 +55,19 @@ module km_buf_cells
   localparam int CFIFO_DEPTH = 8;
   localparam int LINE_CELLS = NUM_CH;  // FIFO cells only RX writers may take
   localparam int CFIFO_AW = $clog2(CFIFO_DEPTH);
-  // cells outside the free list that reservations must not count on: sentinel, FIFO, spares
-  localparam int RSV_MAX = NUM_CELLS - 1 - CFIFO_DEPTH - NUM_WR;
+  localparam int NUM_FL = 2;  // free lists A and B
+  localparam logic FL_A = 1'b0;
+  localparam logic FL_B = 1'b1;
+  localparam int SQ_DEPTH = 2;  // splice queue
+  // cells outside the free lists that reservations must not count on: two sentinels, FIFO, spares
+  localparam int RSV_MAX = NUM_CELLS - NUM_FL - CFIFO_DEPTH - NUM_WR;
   localparam logic [NUM_WR-1:0] WR_LINE = {{NUM_CH{1'b1}}, {NUM_TXW{1'b0}}};
   localparam logic [NUM_LRD-1:0] LRD_LINE = {{NUM_HRD{1'b0}}, {NUM_CH{1'b1}}};
   localparam int DESC_W = $bits(km_buf_desc_t);
   localparam int CNT_W = CELL_CNT_W + 1;  // headroom for the limit compare
 
 
-  // ---------------------------------------------------------------- init: build the free list
+  // ---------------------------------------------------------------- init: build the free lists
   logic     init_q;
   km_cell_t init_idx_q;
 
@@ -175,20 +179,44 @@ module km_buf_cells
   assign cfifo_pop = |cell_gnt_o;
   assign cell_o = cfifo_q[cfifo_rd_q];
 
-  // ---------------------------------------------------------------- free list
-  km_cell_t free_head_q;
-  km_cell_t free_tail_q;
-  logic [CELL_CNT_W-1:0] free_cnt_q;  // cells in the list, sentinel included
-  logic pop_pend_q;  // link read of the head in flight
-  km_cell_t head_cur;  // list head, straight from the link RAM after a pop: one pop per cycle
+  // ---------------------------------------------------------------- free lists
+  // A list pops at t (reads link[head]), loads its head from the link RAM at t+1 and pops again
+  // at t+2, so no RAM output reaches a RAM address in one cycle; the two lists alternate.
+  km_cell_t [NUM_FL-1:0] fl_head_q;
+  km_cell_t [NUM_FL-1:0] fl_tail_q;
+  logic [NUM_FL-1:0][CELL_CNT_W-1:0] fl_cnt_q;  // cells in the list, sentinel included
+  logic [NUM_FL-1:0][CELL_CNT_W-1:0] fl_cnt_d;
+  logic [NUM_FL-1:0] fl_pend_q;  // link read of the head in flight
+  logic [NUM_FL-1:0] fl_elig;
+  logic pop_sel;  // list popped: FL_A or FL_B
+  logic splice_sel_q;  // list with fewer cells, the next splice's
   logic pop_want;
   logic pop_gnt;
   logic splice_gnt;
+  km_cell_t pop_cell;
 
-  // keep one cell in the list so a splice never races a pop of the tail
-  assign pop_want = !init_q && (free_cnt_q >= CELL_CNT_W'(2)) &&
-      (cfifo_cnt_q < (CFIFO_AW + 1)'(CFIFO_DEPTH));
+  // a freed chain on its way into a list
+  typedef struct packed {
+    km_cell_t  head;
+    km_cell_t  tail;
+    km_ncell_t ncells;
+    km_pool_t  pool;
+  } splice_ent_t;
+  splice_ent_t sq_ent;  // oldest entry of the splice queue, the next splice
+
+  // a list keeps its sentinel, so a splice never writes the word a pending pop reads
+  for (genvar l = 0; l < NUM_FL; l++) begin : g_fl_elig
+    assign fl_elig[l] = !fl_pend_q[l] && (fl_cnt_q[l] >= CELL_CNT_W'(2));
+  end
+  assign pop_sel = !fl_elig[FL_A];  // A on a tie
+  assign pop_cell = fl_head_q[pop_sel];
+  assign pop_want = !init_q && (fl_elig != '0) && (cfifo_cnt_q < (CFIFO_AW + 1)'(CFIFO_DEPTH));
   assign cfifo_push = pop_gnt;
+
+  for (genvar l = 0; l < NUM_FL; l++) begin : g_fl_cnt
+    assign fl_cnt_d[l] = fl_cnt_q[l] - CELL_CNT_W'(pop_gnt && (pop_sel == 1'(l))) +
+        ((splice_gnt && (splice_sel_q == 1'(l))) ? CELL_CNT_W'(sq_ent.ncells) : '0);
+  end
 
   // ---------------------------------------------------------------- link RAM
   logic                   lnk_wen;
@@ -221,7 +249,7 @@ module km_buf_cells
 
   always_comb begin
     lnk_ren   = pop_gnt || (|lr_gnt);
-    lnk_raddr = pop_gnt ? head_cur : '0;
+    lnk_raddr = pop_gnt ? pop_cell : '0;
     for (int r = 0; r < NUM_LRD; r++) begin
       if (lr_gnt[r]) lnk_raddr = lnk_raddr | lr_addr_i[r];
     end
@@ -232,7 +260,6 @@ module km_buf_cells
     else lr_rvld_o <= lr_gnt;
   end
   assign lr_rdata_o = lnk_rdata;
-  assign head_cur   = pop_pend_q ? lnk_rdata : free_head_q;
 
   // write port: init, RX writers, splice, host writers
   assign lw_rx_any  = |(lw_req_i & WR_LINE);
@@ -251,30 +278,43 @@ module km_buf_cells
   assign lw_gnt_o = lw_gnt;
 
   // ---------------------------------------------------------------- release pipeline
-  logic                       rel_s1_q;  // descriptor of the issued release is read back now
-  logic         [NUM_REL-1:0] rel_gnt;
-  km_rel_req_t                rel_sel;
-  km_rel_req_t                rel_q;
-  km_buf_desc_t               desc_rdata;
-  km_buf_desc_t               desc_cur;  // descriptor of the release in s1, forwarded
-  logic                       wb_vld_q;  // refcount written back last cycle
-  km_cell_t                   wb_head_q;
-  km_buf_desc_t               wb_desc_q;
-  logic                       splice_pend_q;
-  km_cell_t                   splice_head_q;
-  km_cell_t                   splice_tail_q;
-  km_ncell_t                  splice_ncells_q;
-  km_pool_t                   splice_pool_q;
-  logic                       rel_issue;
-  logic                       rel_wb;  // refcount write-back this cycle
-  logic                       rel_to_free;
-  logic                       pipe_free;
-  logic                       add_issue;
-  logic                       add_s1_q;  // the op in s1 is an add
-  logic         [DELTA_W-1:0] add_delta_q;
-  logic         [  REF_W-1:0] refcnt_new;
+  // issue (descriptor read) -> s1 (word back, forwarded, registered) -> s2 (decision, refcount
+  // write-back or free into the splice queue). Issue waits while s1 is busy: one op per 2 cycles.
+  logic                        s1_vld_q;  // descriptor of the issued op is read back now
+  logic                        s1_add_q;  // the op is a refcount add
+  logic                        s1_free_q;
+  km_cell_t                    s1_head_q;
+  logic         [ DELTA_W-1:0] s1_delta_q;
+  logic                        s1_fwd;
+  logic                        s2_vld_q;
+  logic                        s2_add_q;
+  logic                        s2_free_q;
+  km_cell_t                    s2_head_q;
+  logic         [ DELTA_W-1:0] s2_delta_q;
+  km_buf_desc_t                s2_desc_q;
+  logic         [ NUM_REL-1:0] rel_gnt;
+  km_rel_req_t                 rel_sel;
+  km_buf_desc_t                desc_rdata;
+  logic                        wb_vld_q;  // refcount written back last cycle
+  km_cell_t                    wb_head_q;
+  km_buf_desc_t                wb_desc_q;
+  logic                        rel_issue;
+  logic                        rel_wb;  // refcount write-back this cycle
+  logic                        rel_to_free;
+  logic                        pipe_free;
+  logic                        add_issue;
+  logic         [   REF_W-1:0] refcnt_new;
+  km_buf_desc_t                wb_desc;
+  // splice queue: a free leaves the pipe at once; the splice waits for the link write port
+  splice_ent_t  [SQ_DEPTH-1:0] sq_q;
+  logic                        sq_wr_q;
+  logic                        sq_rd_q;
+  logic         [         1:0] sq_cnt_q;
+  logic                        sq_push;
+  logic                        sq_room;
 
-  assign splice_req = splice_pend_q;
+  assign splice_req = sq_cnt_q != '0;
+  assign sq_ent = sq_q[sq_rd_q];
 
   km_buf_rr #(
       .N(NUM_REL)
@@ -286,16 +326,25 @@ module km_buf_cells
       .gnt  (rel_gnt)
   );
 
-  // A write-back in the cycle a release of the same frame is issued is read stale: forward it.
-  assign desc_cur = (wb_vld_q && (wb_head_q == rel_q.head)) ? wb_desc_q : desc_rdata;
-  assign rel_to_free = !add_s1_q && (rel_q.free || (desc_cur.refcnt <= REF_W'(1)));
-  assign rel_wb = rel_s1_q && !rel_to_free;
-  assign refcnt_new = add_s1_q ? REF_W'(DELTA_W'(desc_cur.refcnt) + add_delta_q) :
-      desc_cur.refcnt - 1'b1;
+  // An op issued 2 cycles after another reads on the edge of the first one's write-back and gets
+  // the old word: s1 takes last cycle's write-back instead. Address compare only (registers).
+  assign s1_fwd = wb_vld_q && (wb_head_q == s1_head_q);
 
-  // One release or add per cycle; readers have the descriptor read port first, and a free holds
-  // the pipe until its splice is granted.
-  assign pipe_free = !init_q && !(|dr_req_i) && !splice_pend_q && !(rel_s1_q && rel_to_free);
+  assign rel_to_free = !s2_add_q && (s2_free_q || (s2_desc_q.refcnt <= REF_W'(1)));
+  assign rel_wb = s2_vld_q && !rel_to_free;
+  assign sq_push = s2_vld_q && rel_to_free;
+  assign refcnt_new = s2_add_q ? REF_W'(DELTA_W'(s2_desc_q.refcnt) + s2_delta_q) :
+      s2_desc_q.refcnt - 1'b1;
+  always_comb begin
+    wb_desc = s2_desc_q;
+    wb_desc.refcnt = refcnt_new;
+  end
+
+  // The queue counts a free in s2 as in: an op issued now reaches s2 two cycles later, and the
+  // splice may not drain in between (RX writers first on the link write port).
+  assign sq_room   = (sq_cnt_q + 2'(sq_push)) < 2'(SQ_DEPTH);
+  // readers have the descriptor read port first; adds go ahead of releases
+  assign pipe_free = !init_q && !(|dr_req_i) && !s1_vld_q && sq_room;
   assign add_issue = pipe_free && add_vld_i;
   assign rel_issue = pipe_free && (|rel_vld_i) && !add_vld_i;
   assign rel_rdy_o = rel_gnt & {NUM_REL{rel_issue}};
@@ -310,42 +359,62 @@ module km_buf_cells
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_s1_q <= 1'b0;
-      rel_q <= '0;
-      add_s1_q <= 1'b0;
-      add_delta_q <= '0;
-      wb_vld_q <= 1'b0;
-      wb_head_q <= '0;
-      wb_desc_q <= '0;
-      splice_pend_q <= 1'b0;
-      splice_head_q <= '0;
-      splice_tail_q <= '0;
-      splice_ncells_q <= '0;
-      splice_pool_q <= '0;
+      s1_vld_q   <= 1'b0;
+      s1_add_q   <= 1'b0;
+      s1_free_q  <= 1'b0;
+      s1_head_q  <= '0;
+      s1_delta_q <= '0;
+      s2_vld_q   <= 1'b0;
+      s2_add_q   <= 1'b0;
+      s2_free_q  <= 1'b0;
+      s2_head_q  <= '0;
+      s2_delta_q <= '0;
+      s2_desc_q  <= '0;
+      wb_vld_q   <= 1'b0;
+      wb_head_q  <= '0;
+      wb_desc_q  <= '0;
     end else begin
-      rel_s1_q <= rel_issue || add_issue;
-      add_s1_q <= add_issue;
-      if (rel_issue) rel_q <= rel_sel;
-      if (add_issue) begin
-        rel_q.free  <= 1'b0;
-        rel_q.head  <= add_head_i;
-        add_delta_q <= add_delta_i;
+      s1_vld_q <= rel_issue || add_issue;
+      if (rel_issue || add_issue) begin
+        s1_add_q   <= add_issue;
+        s1_free_q  <= !add_issue && rel_sel.free;
+        s1_head_q  <= add_issue ? add_head_i : rel_sel.head;
+        s1_delta_q <= add_delta_i;
+      end
+      s2_vld_q <= s1_vld_q;
+      if (s1_vld_q) begin
+        s2_add_q   <= s1_add_q;
+        s2_free_q  <= s1_free_q;
+        s2_head_q  <= s1_head_q;
+        s2_delta_q <= s1_delta_q;
+        s2_desc_q  <= s1_fwd ? wb_desc_q : desc_rdata;
       end
       wb_vld_q <= rel_wb;
       if (rel_wb) begin
-        wb_head_q <= rel_q.head;
-        wb_desc_q <= desc_cur;
-        wb_desc_q.refcnt <= refcnt_new;
+        wb_head_q <= s2_head_q;
+        wb_desc_q <= wb_desc;
       end
-      if (rel_s1_q && rel_to_free) begin
-        splice_pend_q   <= 1'b1;
-        splice_head_q   <= rel_q.head;
-        splice_tail_q   <= desc_cur.tail;
-        splice_ncells_q <= desc_cur.ncells;
-        splice_pool_q   <= desc_cur.pool;
-      end else if (splice_gnt) begin
-        splice_pend_q <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_wr_q  <= 1'b0;
+      sq_rd_q  <= 1'b0;
+      sq_cnt_q <= '0;
+    end else begin
+      if (sq_push) sq_wr_q <= !sq_wr_q;
+      if (splice_gnt) sq_rd_q <= !sq_rd_q;
+      sq_cnt_q <= sq_cnt_q + 2'(sq_push) - 2'(splice_gnt);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sq_push) begin
+      sq_q[sq_wr_q].head   <= s2_head_q;
+      sq_q[sq_wr_q].tail   <= s2_desc_q.tail;
+      sq_q[sq_wr_q].ncells <= s2_desc_q.ncells;
+      sq_q[sq_wr_q].pool   <= s2_desc_q.pool;
     end
   end
 
@@ -356,11 +425,11 @@ module km_buf_cells
     if (init_q) begin
       lnk_wen   = 1'b1;
       lnk_waddr = init_idx_q;
-      lnk_wdata = init_idx_q + 1'b1;
+      lnk_wdata = init_idx_q + km_cell_t'(NUM_FL);  // even cells chain into A, odd into B
     end else if (splice_gnt) begin
       lnk_wen   = 1'b1;
-      lnk_waddr = free_tail_q;
-      lnk_wdata = splice_head_q;
+      lnk_waddr = fl_tail_q[splice_sel_q];
+      lnk_wdata = sq_ent.head;
     end else begin
       for (int w = 0; w < NUM_WR; w++) begin
         if (lw_gnt[w]) begin
@@ -387,26 +456,31 @@ module km_buf_cells
       .rdata(lnk_rdata)
   );
 
-  // free list and spare FIFO state
+  // free-list and spare FIFO state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_head_q <= '0;
-      free_tail_q <= km_cell_t'(NUM_CELLS - 1);
-      free_cnt_q  <= '0;
-      pop_pend_q  <= 1'b0;
-      cfifo_wr_q  <= '0;
-      cfifo_rd_q  <= '0;
-      cfifo_cnt_q <= '0;
+      fl_head_q    <= '0;
+      fl_tail_q    <= '0;
+      fl_cnt_q     <= '0;
+      fl_pend_q    <= '0;
+      splice_sel_q <= FL_A;
+      cfifo_wr_q   <= '0;
+      cfifo_rd_q   <= '0;
+      cfifo_cnt_q  <= '0;
     end else begin
-      if (init_q) begin
-        free_cnt_q <= CELL_CNT_W'(NUM_CELLS);
-      end else begin
-        free_cnt_q <= free_cnt_q - CELL_CNT_W'(pop_gnt) +
-            (splice_gnt ? CELL_CNT_W'(splice_ncells_q) : '0);
+      for (int l = 0; l < NUM_FL; l++) begin
+        if (init_q) begin
+          fl_head_q[l] <= km_cell_t'(l);
+          fl_tail_q[l] <= km_cell_t'(NUM_CELLS - NUM_FL + l);
+          fl_cnt_q[l]  <= CELL_CNT_W'(NUM_CELLS / NUM_FL);
+        end else begin
+          fl_cnt_q[l] <= fl_cnt_d[l];
+          if (fl_pend_q[l]) fl_head_q[l] <= lnk_rdata;
+          if (splice_gnt && (splice_sel_q == 1'(l))) fl_tail_q[l] <= sq_ent.tail;
+        end
+        fl_pend_q[l] <= pop_gnt && (pop_sel == 1'(l));
       end
-      pop_pend_q <= pop_gnt;
-      if (pop_pend_q) free_head_q <= head_cur;
-      if (splice_gnt) free_tail_q <= splice_tail_q;
+      splice_sel_q <= fl_cnt_d[FL_B] < fl_cnt_d[FL_A];  // the next splice joins the shorter list
       if (cfifo_push) cfifo_wr_q <= cfifo_wr_q + 1'b1;
       if (cfifo_pop) cfifo_rd_q <= cfifo_rd_q + 1'b1;
       cfifo_cnt_q <= cfifo_cnt_q + (CFIFO_AW + 1)'(cfifo_push) - (CFIFO_AW + 1)'(cfifo_pop);
@@ -414,7 +488,7 @@ module km_buf_cells
   end
 
   always_ff @(posedge clk) begin
-    if (cfifo_push) cfifo_q[cfifo_wr_q] <= head_cur;
+    if (cfifo_push) cfifo_q[cfifo_wr_q] <= pop_cell;
   end
 
   // ---------------------------------------------------------------- descriptor RAM
@@ -462,9 +536,8 @@ module km_buf_cells
     dsc_waddr = '0;
     dsc_wdata = '0;
     if (rel_wb) begin
-      dsc_waddr = rel_q.head;
-      dsc_wdata = desc_cur;
-      dsc_wdata.refcnt = refcnt_new;
+      dsc_waddr = s2_head_q;
+      dsc_wdata = wb_desc;
     end else begin
       for (int w = 0; w < NUM_WR; w++) begin
         if (dw_gnt[w]) begin
@@ -527,13 +600,12 @@ module km_buf_cells
         pool_cnt_q[p] <= pool_cnt_q[p]
             + ((rsv_add && (rsv_pool_sel == km_pool_t'(p))) ? CELL_CNT_W'(RSV_CELLS) : '0)
             - ((ret_vld_q && (ret_pool_q == km_pool_t'(p))) ? CELL_CNT_W'(ret_cells_q) : '0)
-            - ((splice_gnt && (splice_pool_q == km_pool_t'(p))) ?
-               CELL_CNT_W'(splice_ncells_q) : '0);
+            - ((splice_gnt && (sq_ent.pool == km_pool_t'(p))) ? CELL_CNT_W'(sq_ent.ncells) : '0);
       end
       total_cnt_q <= total_cnt_q
           + (rsv_add ? CELL_CNT_W'(RSV_CELLS) : '0)
           - (ret_vld_q ? CELL_CNT_W'(ret_cells_q) : '0)
-          - (splice_gnt ? CELL_CNT_W'(splice_ncells_q) : '0);
+          - (splice_gnt ? CELL_CNT_W'(sq_ent.ncells) : '0);
     end
   end
 endmodule

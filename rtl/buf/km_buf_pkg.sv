@@ -101,6 +101,10 @@ package km_buf_pkg;
 
   localparam int DELTA_W = REF_W + 1;  // signed refcount change
 
+  // longest settle, cycles: 13 steps, 1 for the VL word register, 2 for two adds at one per 2
+  // cycles, and 1 + NUM_CH for an add behind an issued release and the TX descriptor reads
+  localparam int SETTLE_MAX = 17 + NUM_CH;
+
   // settle request to one channel: probe (answer the row) or write (actions and appends)
   typedef struct packed {
     logic                       probe;

@@ -52,6 +52,7 @@ module km_buf_settle
   typedef enum logic [3:0] {
     ST_IDLE,
     ST_VLRD,
+    ST_VLWAIT,  // VL words registered
     ST_VLDAT,
     ST_PROBE,
     ST_DECIDE,
@@ -121,15 +122,22 @@ module km_buf_settle
   assign vl_rd_vl_o = st_vl_q;
 
   // ---------------------------------------------------------------- bank that decides
+  // the buffer VL words come straight from the RAM: registered before the decode
   /* verilator lint_off UNUSEDSIGNAL */  // valid, class, level and mask are used
   km_vl_entry_t n_ent;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0][31:0] vl_words_q;  // [KM_VLW_FLAGS / KM_VLW_SIZE] of the deciding bank
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vl_words_q <= '0;
+    else if (st_state_q == ST_VLWAIT) vl_words_q <= vl_rdata_i[st_nbank_q];
+  end
 
   always_comb begin
     logic [VL_WORDS-1:0][31:0] words;
     words = '0;
-    words[KM_VLW_FLAGS] = vl_rdata_i[st_nbank_q][0];
-    words[KM_VLW_SIZE] = vl_rdata_i[st_nbank_q][1];
+    words[KM_VLW_FLAGS] = vl_words_q[0];
+    words[KM_VLW_SIZE] = vl_words_q[1];
     n_ent = km_vl_decode(words);
   end
 
@@ -511,7 +519,8 @@ module km_buf_settle
             st_vl_q    <= pass_vl_q;
           end
         end
-        ST_VLRD: if (vl_rd_gnt_i) st_state_q <= ST_VLDAT;
+        ST_VLRD:   if (vl_rd_gnt_i) st_state_q <= ST_VLWAIT;
+        ST_VLWAIT: st_state_q <= ST_VLDAT;
         ST_VLDAT: begin
           n_mask_q <= n_ent.mask & host_all_regs_i.ch_en;
           n_prio_q <= n_ent.prio;
@@ -587,7 +596,7 @@ module km_buf_settle
             end
           end
         end
-        default: st_state_q <= ST_IDLE;
+        default:   st_state_q <= ST_IDLE;
       endcase
     end
   end

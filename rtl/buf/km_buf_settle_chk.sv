@@ -1,6 +1,7 @@
-// Bound checker for km_buf_settle: a pop held for a settle waits at most NUM_CH + 1 settles
-// (the one in flight, then one per channel round robin), settle writes keep the epoch, no mark
-// of another epoch is written back, the post-swap pass leaves none, and no swap steps the epoch.
+// Bound checker for km_buf_settle: a settle takes at most SETTLE_MAX cycles, a pop held for a
+// settle waits at most NUM_CH + 1 settles (the one in flight, then one per channel round robin),
+// settle writes keep the epoch, no mark of another epoch is written back, the post-swap pass
+// leaves none, and no swap steps the epoch.
 module km_buf_settle_chk
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -15,6 +16,7 @@ module km_buf_settle_chk
     input logic                                  st_busy,
     input logic                                  void_now,
     input logic                                  settle_start,
+    input logic        [       3:0]              state,
     input logic        [NUM_CH-1:0]              stl_vld_o,
     input km_stl_req_t [NUM_CH-1:0]              stl_o,
     input km_epoch_t                             st_ep_q,
@@ -32,6 +34,40 @@ module km_buf_settle_chk
   localparam int STEP_MAX = 2;  // a pass's own step, then at most one failure
   localparam int CNT_W = 4;
   localparam int BOUND = NUM_CH + 1;
+  localparam int CYC_W = $clog2(SETTLE_MAX + 2);
+
+  // cycles of the settle in flight, its start cycle in IDLE included, and per state for the report
+  logic        [CYC_W-1:0] cyc_q;
+  int unsigned             in_state[16];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cyc_q <= '0;
+    else if (settle_start) cyc_q <= CYC_W'(1);
+    else if (st_busy && (cyc_q != '1)) cyc_q <= cyc_q + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (settle_start) for (int i = 0; i < 16; i++) in_state[i] <= 0;
+    else if (st_busy) in_state[state] <= in_state[state] + 1;
+  end
+
+  a_settle_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) st_busy |-> int'(cyc_q) < SETTLE_MAX)
+  else
+    $error(
+        "settle past %0d cycles, per state from VLRD: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        SETTLE_MAX,
+        in_state[1],
+        in_state[2],
+        in_state[3],
+        in_state[4],
+        in_state[5],
+        in_state[6],
+        in_state[7],
+        in_state[8],
+        in_state[9],
+        in_state[10]
+    );
 
   logic [NUM_CH-1:0][CNT_W-1:0] waited_q;  // settles seen by a held pop, the first one included
 
@@ -95,6 +131,7 @@ bind km_buf_settle km_buf_settle_chk u_chk (
     .st_busy(st_busy),
     .void_now(void_now),
     .settle_start(st_state_q == ST_IDLE && (pop_start != '0 || pass_start) && !pass_restart_q),
+    .state(st_state_q),
     .stl_vld_o(stl_vld_o),
     .stl_o(stl_o),
     .st_ep_q(st_ep_q),

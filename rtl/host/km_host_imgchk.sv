@@ -51,12 +51,13 @@ module km_host_imgchk
   // Shortest TT frame with preamble, IFG and lane pad, 92 byte times, rounded down: a looser
   // check than any host's rounding. 10G, 1G, 100M.
   localparam logic [NUM_RATE-1:0][15:0] DMIN_NS = {16'd7360, 16'd736, 16'd73};
-  // LEAD must cover the staging pipeline: 32 cycles (pop, insert, settle, decision), the buffer
-  // read and projection age, and two word times (lane pad, first word into the PHY); it must
-  // stay below the cycle length, the walk's reach. COMMIT_LEAD must exceed LEAD by the staging
-  // pipeline. Free-by guards make a longest-frame bound unnecessary.
+  // LEAD must cover the staging pipeline: 26 cycles (pop, insert, decision) and a pop's wait for
+  // NUM_CH + 1 settles, the buffer read and projection age (48 ns), and two word times (lane pad,
+  // first word into the PHY); it must stay below the cycle length, the walk's reach. COMMIT_LEAD
+  // must exceed LEAD by the staging pipeline. Free-by guards make a longest-frame bound unnecessary.
+  localparam int LEAD_PIPE_NS = 2 * (26 + (NUM_CH + 1) * km_buf_pkg::SETTLE_MAX);  // 500 MHz
   localparam logic [NUM_RATE-1:0][23:0] LEAD_MIN_NS = {
-    24'd1392, 24'd240, 24'd126
+    24'(LEAD_PIPE_NS + 48 + 1280), 24'(LEAD_PIPE_NS + 48 + 128), 24'(LEAD_PIPE_NS + 48 + 14)
   };  // 100M, 1G, 10G
   localparam int ARM_MARGIN_NS = 64;
 
