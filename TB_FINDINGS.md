@@ -61,3 +61,20 @@ idle and its ring release buffer empty, after pops, pushes and flushes. The plan
 count a probe answered at once; ring waits (ring ops of other VLs, ring releases drained
 through the release pipeline at one per 2 cycles) are not in SETTLE_MAX. Which of them held
 this probe was not traced.
+
+unit_buf_mgr_flight, seed 9, fails the same way, three settles over the bound (the re-run with
+`+verilator+error+limit+100000` then ends `247358 cycles, 0 errors, TEST PASSED`):
+
+| settle, cycles | phase | VLRD VLWAIT VLDAT PROBE DECIDE APP ACT ADD RCD WRITE |
+|---|---|---|
+| 7395 to 7507 | admission | 1 1 1 123 1 1 1 1 1 (WRITE not yet counted) |
+| 7837 to 7952 | armed commit | 1 1 1 126 1 1 1 1 1 |
+| 8282 to 8289 | not armed | 1 1 1 18 1 1 1 1 1 |
+
+The same bench and seed on the design before these changes (commit d9f70a5, settle without the
+VL register, release pipeline one op per cycle), with only this km_buf_settle_chk and
+km_buf_pkg copied in, shows the same three settles: probe 125, 127 and 21 cycles
+(`VLRD VLDAT PROBE ...: 1 1 125 ...`, `1 1 127 ...`, `1 1 21 ...`), test passed otherwise. The long
+probes are therefore not from the release pipeline or the VL register: the ring answers a settle
+only after its pops, pushes and flushes, and SETTLE_MAX (and the code-16 minimum built on it)
+does not count that wait. The bench run of the old design was not repeated.
