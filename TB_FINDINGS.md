@@ -78,3 +78,23 @@ km_buf_pkg copied in, shows the same three settles: probe 125, 127 and 21 cycles
 probes are therefore not from the release pipeline or the VL register: the ring answers a settle
 only after its pops, pushes and flushes, and SETTLE_MAX (and the code-16 minimum built on it)
 does not count that wait. The bench run of the old design was not repeated.
+
+What holds the ring: a scratch monitor bound to km_buf_txq in that old-design copy (not
+committed) counted, while a probe waited (`stl_vld_i && !stl_rdy_o`):
+
+    g_ch[0..2].u_txq probe held 121 cycles: ring busy 61, rrel 0, pop 120, push 0, flush 0
+    g_ch[0..2].u_txq probe held 123 cycles: ring busy 62, rrel 0, pop 122, push 0, flush 0
+    g_ch[0..2].u_txq probe held 17 cycles: ring busy 9, rrel 0, pop 16, push 0, flush 0
+
+A TT pop was requested in every one of those cycles on every channel: pops go before a settle
+in the ring, and each takes 2 cycles. The bench drives them (`drive_sched`, tb_buf_mgr.sv line
+878): with `tt_pop_pct` 30 to 50 per cycle and up to two pops outstanding, a channel pops about
+every 2 cycles. The scheduler pops once per dispatch entry, and entries of one channel are at
+least the 92-byte minimum frame apart (units/sched.rst, code 15: 37 cycles at 10G). So the
+stimulus runs about 18 times faster than the fastest pop rate the specification allows, and
+the long settles come from that stimulus, not from a spec-rate case. Not edited.
+
+Still open, for the plan rather than the bench: SETTLE_MAX counts a probe and a ring write
+answered at once. At spec rates a probe or write can still meet one pop, push or flush already
+in the ring (2 cycles each), which the 13 steps do not count. The 13 top-level tests run here
+did not hit the bound.
