@@ -89,10 +89,11 @@ committed) counted, while a probe waited (`stl_vld_i && !stl_rdy_o`):
 A TT pop was requested in every one of those cycles on every channel: pops go before a settle
 in the ring, and each takes 2 cycles. The bench drives them (`drive_sched`, tb_buf_mgr.sv line
 878): with `tt_pop_pct` 30 to 50 per cycle and up to two pops outstanding, a channel pops about
-every 2 cycles. The scheduler pops once per dispatch entry, and entries of one channel are at
-least the 92-byte minimum frame apart (units/sched.rst, code 15: 37 cycles at 10G). So the
-stimulus runs about 18 times faster than the fastest pop rate the specification allows, and
-the long settles come from that stimulus, not from a spec-rate case. Not edited.
+every 2 cycles. The scheduler pops once per dispatch entry it stages, and each dispatch puts a
+TT frame on the line, at least 92 byte times (37 cycles at 10G, units/sched.rst). A sustained
+pop every 2 cycles per channel is about 18 times that rate; whether the specification bounds
+the spacing of dispatch offsets themselves was not checked. The long settles in this bench come
+from that stimulus. Not edited.
 
 Still open, for the plan rather than the bench: SETTLE_MAX counts a probe and a ring write
 answered at once. At spec rates a probe or write can still meet one pop, push or flush already
