@@ -622,8 +622,8 @@ Table-bus request tag
 
 The one-hot request tag on the table bus (``req.vld`` and ``ack`` carry the tag; the master
 rotates it after a timeout) was built before this review; the review worked cases through the
-specification's text only. None of the faults below is fixed yet; each is listed in
-``known_issues.rst``. The formal task ``formal_host_tbus.prove_late`` covers the case the tag was
+specification's text only. Each case was then worked through the RTL (status column below); none
+needed an RTL change. The formal task ``formal_host_tbus.prove_late`` covers the case the tag was
 built for (a late answer with fewer than four timeouts since its request).
 
 .. list-table::
@@ -688,3 +688,71 @@ built for (a late answer with fewer than four timeouts since its request).
      - Stated in ``units/host.rst`` (table bus): ERR with zero data, code 9 for an image read,
        an ack in the last wait cycle is the answer, a READ_CLEAR read does not time out.
      - formal_host_tbus.prove (a_result: ERR data and timeout) and .cover (c_ack_last)
+
+Shared receive VL table, as built
+---------------------------------
+
+Reviewed after it was built, against the plan (``units/ram.rst``) and the requirements, by
+working cases through the RTL cycle by cycle and with small cycle models of the request FIFO,
+slots, result FIFO and JIT wait (Python, not committed); no simulation was run for the review.
+No fault reachable from legal input was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 44 26 18
+
+   * - id
+     - sev
+     - case
+     - finding
+     - status
+   * - V1
+     - m
+     - The old bank's RAM is read only for a request with ``transition`` set (the plan reads
+       both in every slot).
+     - Sound: outside TRANSITION the old side's valid is forced low and none of its fields are
+       used; reading the unlocked shadow while the host writes it is avoided.
+     - kept
+   * - V2
+     - m
+     - Delay-line stages of 142 flops (plan: about 80): they carry the SFD time and rate; the VL
+       ID is taken again from the sop beat.
+     - Sound; the plan had no path for the SFD time. The SFD time matters only with sop: a
+       4-entry side FIFO would save about 250 flops a channel in flight.
+     - open (area)
+   * - V3
+     - M
+     - ``vlt_old_busy`` is combinational over the cycle's s0 requests: a path from the ingress s0
+       compares through the table to the commit's done and, since the VL write gate, to the
+       host's table-bus grant, across three units; not timed. A plain register with one more
+       cycle of wait is not correct for either user (a lookup at the done cycle, or in the
+       BANK write's cycle, would be missed).
+     - Correct as built. Cheaper form: the incoming term from flops only (any sop with
+       ``transition`` or a stale ``active``), conservative; or a release state with TRANSITION
+       off and the shadow still locked.
+     - open (timing; listed)
+   * - V4
+     - m
+     - A request is read at most 2 × NUM_CH − 1 cycles after its push, so answers land a cycle
+       before the frame stage.
+     - Arithmetic holds: pop at t + VLT_LAT.
+     - kept
+   * - V5
+     - M
+     - Answers carry no sequence number. A push into a full request or result FIFO would shift
+       the pairing of answers and sops on that channel until reset (frames refused as unknown
+       VL, or judged on the previous frame's bank state).
+     - No legal input reaches it: sops are at least 8 cycles apart sustained at 10G, bursts of
+       2 to 3 sops 2 cycles apart only from the PHY adapter's start wait; the model fails only
+       with 4 sops 2 cycles apart or 5 within 9 cycles. The margin rests on PHY constants
+       (``RX_WAIT_FILL_MAX``, the XGMII FIFO depth) that nothing ties to this unit. A 2-bit tag
+       from a per-channel s0 counter would detect a slip.
+     - open (listed)
+   * - V6
+     - m
+     - Documents: old-bank users table (ingress "no", "each report a register"), the table-bus
+       owner table (ingress of channel 0), "both wait at most VLT_LAT" (the release waits as
+       long as TRANSITION lookups arrive: up to 24 cycles by the model with runts on three
+       channels), JIT ack 4 × NUM_CH + 1 (the RTL gives + 2).
+     - Corrected in ``units/host.rst``, ``rx.rst``, ``ram.rst`` and ``spec.rst``.
+     - fixed

@@ -119,8 +119,8 @@ verdict                                         eop at the frame stage + 4
 descriptor, host RX stream, VL events           as before the shared table + 2 × NUM_CH
                                                 (bench 8 ns, flight 12 ns)
 PCF fields to the sync engine                   s2, unchanged
-table-bus JIT read-back ack                     at most 4 × NUM_CH + 1 cycles after the
-                                                request (bench 9, flight 13), below
+table-bus JIT read-back ack                     at most 4 × NUM_CH + 2 cycles after the
+                                                request (bench 10, flight 14), below
                                                 ``TBUS_TIMEOUT``
 ==============================================  ============================================
 

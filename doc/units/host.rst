@@ -61,11 +61,11 @@ answer (a BANK write is a later host request; a swap needs the lock, which refus
 =====================  ===========================================  ============================
 table, words           owner (answers)                              snooped by
 =====================  ===========================================  ============================
-VL 8v + 0, 1           km_buf_vltab                                 ingress (all channels),
+VL 8v + 0, 1           km_buf_vltab                                 km_ing_vltab,
                                                                     redundancy, shaper
                                                                     (rc_depth), diagnosis
-VL 8v + 2 (BAG)        km_rcs_tbl                                   ingress (all channels)
-VL 8v + 3 (jitter)     km_ing_vltab of channel 0                    ingress (other channels)
+VL 8v + 2 (BAG)        km_rcs_tbl                                   km_ing_vltab
+VL 8v + 3 (jitter)     km_ing_vltab (one, shared)                   –
 VL 8v + 4 (SKEW_MAX)   km_red_vltab                                 –
 DISP, channel c        km_sch_walk of c                             –
 ACC, channel c         km_ing_acc of c                              –
@@ -167,7 +167,8 @@ done                    TRANSITION over, ``settle_busy`` low (buffer, below) and
 ======================  ===========================================================================
 
 Old-bank use at the end of TRANSITION. The release lets the host rewrite the retired bank, so
-it waits for every unit that can still need it; each report is a register, ORed here:
+it waits for every unit that can still need it; the reports are ORed here (each a register but
+the shared VL table's, which also counts the cycle's incoming lookups):
 
 ==============  ===============================================================================
 unit            holds an old-bank operation after the swap?
@@ -179,9 +180,10 @@ km_tt_sched     yes: a TT entry of the old bank still walked, popped or held; it
                 armed. Once the frame starts, its rate is in its stream meta and launch entry
 km_rc_shaper    no: BAG and rc_depth are read from the active bank in each access's read cycle
                 and the data registered there; no read after the swap addresses the old bank
-km_ingress      no: the old bank is read only while ``transition`` (the lookup at sop, data
-                registered at once); rule sets and window registers are copies that live on
-                after the release without reading the bank
+km_ing_vltab    yes: a queued or incoming lookup that will read the retired bank
+                (``vlt_old_busy``, combinational over the cycle's s0 requests)
+km_ingress      no: rule sets and window registers are copies that live on after the release
+                without reading the bank; its lookups go through km_ing_vltab
 km_redundancy   no: reads both banks' rules per descriptor only while ``transition``
 km_sch_walk     no RAM read: cycles after the swap read the active bank; an old entry still
                 presented is covered by ``old_busy``

@@ -219,8 +219,8 @@ bank state                        the request carries ``active`` and ``transitio
                                   in-slot request has ``transition`` = 1 or ``active`` other than
                                   the current one. km_host_commit takes done (the retired bank's
                                   unlock) only with it low; after a BANK write (disabled, no lock)
-                                  shadow VL writes wait on the table bus until it falls. Both wait
-                                  at most VLT_LAT cycles
+                                  shadow VL writes wait on the table bus until it falls: the write
+                                  at most VLT_LAT cycles, the release while lookups keep coming
 writes (table bus)                write port, never wait; FLAGS, SIZE, BAG snooped, JIT owned (ack)
 ================================  ===================================================================
 
@@ -245,8 +245,8 @@ km_redundancy          descriptors 2 × NUM_CH cycles later; its decisions use S
                        effect on first-valid-wins or SKEW_MAX. TRANSITION, which must cover the
                        path to the redundancy manager, grows by the same 4 × NUM_CH ns
 host RX, statistics    2 × NUM_CH cycles more from SFD to the host stream and the VL events
-table bus              JIT read-back ack up to 4 × NUM_CH + 1 cycles after the request (was 2):
-                       flight 13, bench 9, inside TBUS_TIMEOUT (16)
+table bus              JIT read-back ack up to 4 × NUM_CH + 2 cycles after the request (was 2):
+                       flight 14, bench 10, inside TBUS_TIMEOUT (16)
 commit walk            up to 11 more cycles on each of 1,024 JIT words: flight 72 µs becomes up
                        to 95 µs (units/host.rst, walk timing), bench 5 µs about 6 µs
 =====================  ==========================================================================

@@ -108,15 +108,17 @@ result FIFO (ingress)      three entries, popped by the VL sop at the frame stag
                            there. A missing answer reads as an unknown VL
 request FIFO               two entries; asserted: no push into a full FIFO
 JIT read-back              takes a slot whose channel FIFO is empty: at most 4 × NUM_CH − 1 cycles of
-                           wait, ack 4 × NUM_CH + 1 cycles after the request at most (bench 9, flight
-                           13), below TBUS_TIMEOUT (16); asserted. Without traffic it answers as a
+                           wait, ack 4 × NUM_CH + 2 cycles after the request at most (bench 10, flight
+                           14), below TBUS_TIMEOUT (16); asserted. Without traffic it answers as a
                            private table (2 cycles)
 writes                     never wait: FLAGS, SIZE and BAG snooped, JIT owned (acked the next cycle),
                            each into its lane of the shadow bank's word under the write mask
 ``vlt_old_busy``           high while a queued or incoming lookup has ``transition`` set or an
                            ``active`` other than the current one, i.e. will read the shadow bank; the
                            commit's release and the shadow VL writes after a BANK write wait for it
-                           (``units/host.rst``), at most VLT_LAT cycles
+                           (``units/host.rst``): the VL write at most VLT_LAT cycles; the release as long as
+                           new lookups keep arriving in TRANSITION (24 cycles by a model with runts on
+                           three channels)
 =========================  ============================================================================
 
 Demand is one lookup per frame, at 10G one per 33.6 cycles per channel on average, against one
