@@ -17,7 +17,9 @@ all: lint test elab
 include $(wildcard dv/*/*.mk dv/unit/*/*.mk)
 
 # ---------------------------------------------------------------- lint
-lint: $(addprefix lint_,$(CONFIGS)) lint_asap7
+# the configurations are checked side by side (one core each)
+lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix lint_,$(CONFIGS)) lint_asap7
 lint_%:
 	@mkdir -p $(BUILD)/lint_$*
 	$(VERILATOR) --lint-only -Wall --top-module km_top -f rtl/km_$*.f -f rtl/km_chk.f \
@@ -43,7 +45,8 @@ lint_asap7:
 	  tee $(BUILD)/lint_asap7/slang.log; test $${PIPESTATUS[0]} -eq 0
 
 # ---------------------------------------------------------------- elab
-elab: $(addprefix elab_,$(CONFIGS))
+elab:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(addprefix elab_,$(CONFIGS))
 elab_%:
 	@mkdir -p $(BUILD)/elab_$*
 	TMPDIR=/tmp syn/elab.sh $* $(BUILD)/elab_$*
