@@ -399,6 +399,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
            (unsigned long long)tb.t0);
   }
   tb_order_tick(cc_valid, cc_num, cc_start);
+  tb_vlpoll_tick(cc_valid, cc_num, cc_start);
   tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
   if (tb.phase < TB_P_RUN && tb.sc.enable_at) net_before_enable();
   switch (tb.phase) {
@@ -690,6 +691,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_txchk_final();
   tb_commit_final();
   tb_early_final();
+  tb_vlpoll_final();
   tb_pcfchk_final();
   tb_order_final();
   tb_phy_final();

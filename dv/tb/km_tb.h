@@ -52,7 +52,7 @@ typedef struct {
 
 enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB_RD_COMMIT,
        TB_RD_RATE_ACTIVE, TB_RD_PERM_LOG, TB_RD_POLL, TB_RD_DIAG, TB_RD_EARLY, TB_RD_SYNC, TB_WR_EXPECT_ERR,
-       TB_RD_RESET };
+       TB_RD_RESET, TB_RD_VLPOLL };
 
 /* Bank commits and the permanence log check (km_tb_commit.c). */
 #define TB_MAX_BANK 16
@@ -405,6 +405,12 @@ void tb_early_issue(void);
 void tb_early_issue_in_reset(void);  /* needs +wb_live_reset */
 void tb_early_done(const tb_wb_tag_t *t, uint32_t data, int err);
 void tb_early_final(void);
+/* VL-table reads and writes under traffic, direct BANK flip (km_tb_vlpoll.c) */
+int tb_vlpoll_opt(const char *name, uint64_t v);
+void tb_vlpoll_tick(int cc_valid, int cc_num, long long cc_start);
+void tb_vlpoll_read_done(const tb_wb_tag_t *t, uint32_t data, int err);
+void tb_vlpoll_final(void);
+uint32_t tb_vl_flags(const kmm_vl_t *v);  /* VL word 0 of an entry */
 
 #ifdef __cplusplus
 }

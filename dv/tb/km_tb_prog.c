@@ -20,7 +20,7 @@ static const uint32_t vl_word[KMM_NUM_VC] = {KM_VC_TX,        KM_VC_TX_DROP,   K
                                              KM_VC_TT_RX,     KM_VC_TT_DROP,   KM_VC_BAG_VIOL,
                                              KM_VC_INTEGRITY, KM_VC_REDUNDANT, KM_VC_MFS_DROP};
 
-static uint32_t vl_flags(const kmm_vl_t *v) {
+uint32_t tb_vl_flags(const kmm_vl_t *v) {
   uint32_t w = 0;
   if (v->valid) w |= KM_VLF_VALID;
   if (v->tx_en) w |= KM_VLF_TX_EN;
@@ -148,7 +148,7 @@ void tb_program(void) {
   }
   for (int v = 0; v < c->num_vl; v++) {
     const kmm_vl_t *e = &c->vl[v];
-    tb_wb_write(KM_VL_ADDR(v, KM_VLW_FLAGS), e->valid ? vl_flags(e) : 0);
+    tb_wb_write(KM_VL_ADDR(v, KM_VLW_FLAGS), e->valid ? tb_vl_flags(e) : 0);
     if (!e->valid) continue;  // the other words of an invalid entry are never read
     tb_wb_write(KM_VL_ADDR(v, KM_VLW_SIZE),
                 ((uint32_t)e->mfs & KM_VLS_MFS_MASK) |
@@ -212,6 +212,10 @@ static uint32_t octet_lo[KMM_MAX_CH][KMM_NUM_PC];
 
 void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
   if (t->kind == TB_RD_PORT || t->kind == TB_RD_STATS) tb_quiet_port_answer();
+  if (t->kind == TB_RD_VLPOLL) {
+    tb_vlpoll_read_done(t, data, err);
+    return;
+  }
   if (err) {
     tb_error("WB read error (kind %d, %d, %d)", t->kind, t->a, t->b);
     return;

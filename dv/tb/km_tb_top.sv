@@ -361,6 +361,17 @@ module km_tb_top;
       .rsp  (u_dut.sta_host_tbus)
   );
 
+  // VL-table reads on the OR-ed response bus against TBUS_TIMEOUT (+tbus_mon_vl)
+  km_tb_tbus_mon #(
+      .WATCH_VL(1'b1),
+      .ACK_MAX (km_pkg::TBUS_TIMEOUT)
+  ) u_tbus_mon_vl (
+      .clk  (clk_core),
+      .rst_n(rst_n),
+      .req  (u_dut.host_all_tbus),
+      .rsp  (u_dut.all_host_tbus)
+  );
+
   // ---------------------------------------------------------------- test control
   string test_name, case_path, outdir, meas_name;
   int seed, meas_rate, max_cycles;
