@@ -666,26 +666,37 @@ static int rx_pool_short(const kmm_cfg_t *c, int cls) {
   return limit > 0 && limit < (KMM_MAX_FRAME + 63) / 64;
 }
 
-/* GCRA on a base time B kept without the BAG [R6]: a rule set passes if t + JITTER_TOL >= B + BAG.
- * During TRANSITION the old bank's entry of the same VL is a second rule set [S1]. On acceptance
- * B = max(t, B + BAG) with the BAG of the set that passed, the active one first; fresh: B = t. */
-static int rc_police(const kmm_es_t *es, int idx, const kmm_vl_t *e, int64_t base, int fresh,
-                     uint64_t t, int64_t *base_out) {
-  if (fresh) {
-    *base_out = (int64_t)t;
-    return 1;
+/* One rule set's checks on a frame of a known VL, in the order of units/rx.rst: the first
+ * failing check's VL counter, or -1 when the set passes. GCRA on a base time B kept without the
+ * BAG [R6]: the set passes if t + JITTER_TOL >= B + BAG, and on acceptance B = max(t, B + BAG)
+ * with this set's BAG; fresh: B = t. */
+static int set_checks(kmm_es_t *es, int ch, int idx, const kmm_vl_t *e, const kmm_frame_t *f,
+                      uint64_t t, int64_t base, int fresh, int psn, int sn, int *win,
+                      uint64_t *win_cyc, int64_t *base_out) {
+  if (f->len > e->mfs) return KMM_VC_MFS_DROP;
+  if (e->cls == KMM_CLS_TT && !window_hit(es, ch, idx, t, win, win_cyc)) return KMM_VC_TT_DROP;
+  if (e->cls != KMM_CLS_TT) {
+    if (fresh) {
+      *base_out = (int64_t)t;
+    } else {
+      if ((int64_t)t + (int64_t)e->jitter_tol < base + (int64_t)e->bag) return KMM_VC_BAG_VIOL;
+      *base_out = (int64_t)t > base + (int64_t)e->bag ? (int64_t)t : base + (int64_t)e->bag;
+    }
   }
-  int64_t bag = -1;
-  if ((int64_t)t + (int64_t)e->jitter_tol >= base + (int64_t)e->bag) bag = e->bag;
-  if (bag < 0 && es->old_valid && t < es->trans_until) {
-    const kmm_vl_t *o = &es->old_cfg->vl[idx];
-    if (o->valid && o->rx_en && o->vl_id == e->vl_id && o->cls == KMM_CLS_RC &&
-        (int64_t)t + (int64_t)o->jitter_tol >= base + (int64_t)o->bag)
-      bag = o->bag;
+  if (e->integrity && !fresh && sn != 0) {
+    int d = kmm_sn_dist(psn, sn);
+    if (d < 1 || d > 1 + e->mcfl) return KMM_VC_INTEGRITY;
   }
-  if (bag < 0) return 0;
-  *base_out = (int64_t)t > base + bag ? (int64_t)t : base + bag;
-  return 1;
+  return -1;
+}
+
+/* During TRANSITION the old bank's entry of the same VL is a second rule set [S1]: the frame
+ * passes if either set passes all its checks, the active one first; a refusal counts the active
+ * set's reason. NULL outside TRANSITION or when the old bank does not know the VL. */
+static const kmm_vl_t *old_set(const kmm_es_t *es, int idx, uint16_t vl_id, uint64_t t) {
+  if (!es->old_valid || t >= es->trans_until) return NULL;
+  const kmm_vl_t *o = &es->old_cfg->vl[idx];
+  return o->valid && o->rx_en && o->vl_id == vl_id ? o : NULL;
 }
 
 static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, int phy_err,
@@ -747,16 +758,23 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     int win = -1;
     uint64_t win_cyc = 0;
     int64_t base = s->base;
-    int refused = -1;  // the VL counter of the first failing check
-    if (f->len > e->mfs)
-      refused = KMM_VC_MFS_DROP;
-    else if (e->cls == KMM_CLS_TT && !window_hit(es, ch, idx, t, &win, &win_cyc))
-      refused = KMM_VC_TT_DROP;
-    else if (e->cls != KMM_CLS_TT && !rc_police(es, idx, e, s->base, fresh, t, &base))
-      refused = KMM_VC_BAG_VIOL;
-    else if (e->integrity && !fresh && sn != 0) {
-      int d = kmm_sn_dist(s->psn, sn);
-      if (d < 1 || d > 1 + e->mcfl) refused = KMM_VC_INTEGRITY;
+    // the VL counter of the first failing check of the active set, -1 if a set passes
+    int refused = set_checks(es, ch, idx, e, f, t, s->base, fresh, s->psn, sn, &win, &win_cyc,
+                             &base);
+    const kmm_vl_t *o = old_set(es, idx, vl_id, t);
+    int passed_cls = e->cls;
+    if (refused >= 0 && o) {
+      int owin = -1;
+      uint64_t owin_cyc = 0;
+      int64_t obase = s->base;
+      if (set_checks(es, ch, idx, o, f, t, s->base, fresh, s->psn, sn, &owin, &owin_cyc,
+                     &obase) < 0) {
+        refused = -1;
+        win = owin;
+        win_cyc = owin_cyc;
+        base = obase;
+        passed_cls = o->cls;
+      }
     }
     // the checks run whether or not the RX pool reserves: a refusal counts its own reason [R7]
     if (refused >= 0) {
@@ -771,7 +789,7 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     s->fresh = 0;
     s->tag = vl_id;
     s->psn = sn;
-    if (e->cls == KMM_CLS_TT)
+    if (passed_cls == KMM_CLS_TT)
       es->win_cc[ch][win] = win_cyc + 1;
     else
       s->base = base;
@@ -785,11 +803,14 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     kmm_red_t *r = &es->red[idx];
     int rfresh = r->fresh || r->tag != vl_id;
     int deliver;
-    if (e->deliver_all || rfresh) deliver = 1;
-    else if (sn == 0) deliver = !(r->zero_seen && t - r->zero_t <= e->skew_max);
+    // during TRANSITION: deliver-all set in either bank, the smaller SKEW_MAX (units/rx.rst)
+    int deliver_all = e->deliver_all || (o && o->deliver_all);
+    uint64_t skew_max = o && o->skew_max < e->skew_max ? o->skew_max : e->skew_max;
+    if (deliver_all || rfresh) deliver = 1;
+    else if (sn == 0) deliver = !(r->zero_seen && t - r->zero_t <= skew_max);
     else {
       int d = kmm_sn_dist(r->last_sn, sn);
-      deliver = (d >= 1 && d <= 127) || t - r->last_t > e->skew_max;
+      deliver = (d >= 1 && d <= 127) || t - r->last_t > skew_max;
     }
     if (!deliver) {
       vc[KMM_VC_REDUNDANT]++;

@@ -1,6 +1,6 @@
 // Table-bus monitor: core cycles from each watched read request to its answer, against a bound.
 // Default: per-VL counter reads of the statistics unit [R5], on with +tbus_mon; WATCH_VL: reads
-// of the VL table (JIT apart), answered on the OR-ed bus within TBUS_TIMEOUT, on with +tbus_mon_vl.
+// of the VL table (JIT apart), answered on the OR-ed bus within TBUS_TIMEOUT, on with +vl_tbus_mon.
 module km_tb_tbus_mon
   import km_pkg::*;
 #(
@@ -26,7 +26,8 @@ module km_tb_tbus_mon
   longint jit_reads;
 
   initial begin
-    on = WATCH_VL ? $test$plusargs("tbus_mon_vl") : $test$plusargs("tbus_mon");
+    // $test$plusargs matches a prefix: the two names share none
+    on = WATCH_VL ? $test$plusargs("vl_tbus_mon") : $test$plusargs("tbus_mon");
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb";
     waiting   = 0;
     worst     = 0;

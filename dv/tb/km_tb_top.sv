@@ -361,7 +361,7 @@ module km_tb_top;
       .rsp  (u_dut.sta_host_tbus)
   );
 
-  // VL-table reads on the OR-ed response bus against TBUS_TIMEOUT (+tbus_mon_vl)
+  // VL-table reads on the OR-ed response bus against TBUS_TIMEOUT (+vl_tbus_mon)
   km_tb_tbus_mon #(
       .WATCH_VL(1'b1),
       .ACK_MAX (km_pkg::TBUS_TIMEOUT)

@@ -107,6 +107,8 @@ static void flip(void) {
   tb_wb_write(KM_CTRL, 0);
   tb_wb_write(KM_BANK, active ? 0 : KM_BANK_SEL);
   tb_wb_write(KM_CTRL, ctrl);
+  if (tb.cm.ncommit)  // the last commit's final status read sees the flipped bank active
+    tb.cm.commit[tb.cm.ncommit - 1].exp_active ^= 1;
   printf("tb: BANK flip to bank %d at %.0f ns (local)\n", active ^ 1, tb.now_dut);
 }
 

@@ -10,12 +10,12 @@ run_tb_vlt_runts_flight:
 	$(call tb_run,tb_vlt_runts_flight,$(TB_FLIGHT),vlt_runts_flight.txt,+seed=112)
 
 # shadow VL words read back under traffic; every VL-table read on the table bus within
-# TBUS_TIMEOUT (+tbus_mon_vl)
+# TBUS_TIMEOUT (+vl_tbus_mon)
 run_tb_vlt_jit_read:
-	$(call tb_run,tb_vlt_jit_read,$(TB_BENCH),vlt_jit_read.txt,+seed=113 +tbus_mon_vl)
+	$(call tb_run,tb_vlt_jit_read,$(TB_BENCH),vlt_jit_read.txt,+seed=113 +vl_tbus_mon)
 
 run_tb_vlt_commit:
-	$(call tb_run,tb_vlt_commit,$(TB_BENCH),vlt_commit.txt,+seed=114 +tbus_mon_vl)
+	$(call tb_run,tb_vlt_commit,$(TB_BENCH),vlt_commit.txt,+seed=114 +vl_tbus_mon)
 
 run_tb_pool_pop_rate:
 	$(call tb_run,tb_pool_pop_rate,$(TB_BENCH),pool_pop_rate.txt,+seed=115)

@@ -13,7 +13,6 @@ from scapy.all import Ether, Raw  # noqa: E402
 
 GEN = "dv/tests/gen/gen_ram_map.py"
 CC = 20000
-SLOT = 70          # ns per 64-byte frame: under the XGMII model's 70.4 ns, so frames queue back to back
 RUNT_SLOT = 40     # a 20-byte fragment with its preamble and gap: 6 XGMII words (38.4 ns)
 ECHO = "02:00:00:00:00:02"
 
@@ -54,7 +53,7 @@ class VlPlan:
         for _ in range(3):
             self.bagviol.append(idx[k])
             k += 1
-        for _ in range(2):
+        for _ in range(3):
             self.mfsdrop.append(idx[k])
             k += 1
         for _ in range(2):
@@ -66,7 +65,7 @@ class VlPlan:
         self.vl_id = {v: 0x0A00 + v if num_vl <= 64 else v for v in idx}
         self.sn = {v: 1 for v in idx}
 
-    def write(self, c, bag_rc=1000, jit_rc=300, mfs_drop=60, bag_viol=20000):
+    def write(self, c, bag_rc=1000, jit_rc=300, mfs_drop=60, bag_viol=15000):
         mask = (1 << self.num_ch) - 1
         for ch in range(self.num_ch):
             for v in self.tt[ch]:
@@ -84,6 +83,7 @@ class VlPlan:
                  mfs=mfs_drop, skew=4000)
 
     def frame(self, v, rng, length=60):
+        """the VL's next frame: length bytes before the padding to 59 and the SN, then the FCS"""
         sn = self.sn[v]
         self.sn[v] = 1 if sn == 255 else sn + 1
         return vl_wire_frame(self.vl_id[v], sn, length, rng)
@@ -99,10 +99,15 @@ WIN_OPENS = [1000 + 1500 * k for k in range(12)]   # twelve windows a cycle, 8 r
 
 
 def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=True,
-                win_opens=WIN_OPENS, win_lo=None):
-    """Every channel at once: back-to-back 64-byte VL frames (SLOT apart), TT frames inside the
+                win_opens=WIN_OPENS, win_lo=None, body=59):
+    """Every channel at once: back-to-back 64-byte VL frames (body 59), TT frames inside the
     channel's windows, redundant copies of shared VLs on every channel, BAG and MFS violators,
-    unknown VLs, bursts of runts; BE frames to the station every be_every slots."""
+    unknown VLs, bursts of runts; BE frames to the station every be_every slots. body 64 makes
+    69-byte frames (VL: body, SN, FCS), whose 65 stored bytes take two cells (the free lists' worst case)."""
+    # XGMII words of /S/ and preamble, the frame, /T/ and 12 idles, 6.4 ns each, less 0.4 ns so
+    # that the receive queue stays fed
+    slot_ns = (8 + body + 5 + 1 + 12 + 7) // 8 * 6.4 - 0.4
+    SLOT = int(slot_ns)
     n = 0
     shared_frames = {}
     for ch in range(plan.num_ch):
@@ -120,7 +125,7 @@ def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=Tru
                 tt_next[(cyc, k)] = 1
                 lo = win_lo(cyc) if win_lo else 0
                 v = plan.tt[ch][(k + lo) % len(plan.tt[ch])]
-                c.net_frame(ch, t, plan.frame(v, rng))
+                c.net_frame(ch, t, plan.frame(v, rng, body))
                 t += SLOT
                 n += 1
                 continue
@@ -132,30 +137,32 @@ def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=Tru
                 n += 1
                 continue
             if be_every and slot % be_every == 0:
-                c.net_frame(ch, t, fcs(be_frame(STATION, "02:00:00:00:00:10", 60, rng)))
+                c.net_frame(ch, t, fcs(be_frame(STATION, "02:00:00:00:00:10", body + 1, rng)))
                 t += SLOT
                 n += 1
                 continue
             r = slot % 41
             if r == 0:
                 v = rng.choice(plan.unknown)
-                f = vl_wire_frame(plan.vl_id[v], 1, 60, rng)
+                f = vl_wire_frame(plan.vl_id[v], 1, body, rng)
             elif r == 1:
-                v = plan.bagviol[slot // 41 % len(plan.bagviol)]
-                f = plan.frame(v, rng)
+                v = plan.bagviol[(slot // 41 + ch) % len(plan.bagviol)]  # no two channels at once
+                f = plan.frame(v, rng, body)
             elif r == 2:
-                v = plan.mfsdrop[slot // 41 % len(plan.mfsdrop)]
-                f = plan.frame(v, rng)
-            elif r == 3:
-                # the same frame in this slot of every channel: one delivery, the rest redundant
-                key = (t_from, slot)
-                if key not in shared_frames:
-                    v = plan.shared[slot // 41 % len(plan.shared)]
-                    shared_frames[key] = plan.frame(v, rng)
-                f = shared_frames[key]
+                v = plan.mfsdrop[(slot // 41 + ch) % len(plan.mfsdrop)]
+                f = plan.frame(v, rng, body)
+            elif r == 3 and ch == 0:
+                # the same frame on every channel, 4 slots later on each: one delivery, the rest
+                # redundant (copies closer than the receive pipeline's spread have no order)
+                v = plan.shared[slot // 41 % len(plan.shared)]
+                f = plan.frame(v, rng, body)
+                for other in range(1, plan.num_ch):
+                    shared_frames[(other, slot + 4 * other)] = f
+            elif (ch, slot) in shared_frames:
+                f = shared_frames.pop((ch, slot))
             else:
                 v = plan.rc[ch][slot % len(plan.rc[ch])]
-                f = plan.frame(v, rng)
+                f = plan.frame(v, rng, body)
             c.net_frame(ch, t, f)
             t += SLOT
             n += 1
@@ -184,7 +191,7 @@ def gen_runts(name, num_ch, seed, t_end, flight):
                   "VL table lookups every 35 cycles per channel, runt bursts", num_ch,
                   POOLS_RX[num_ch])
     plan = VlPlan(num_ch, num_vl, rng)
-    plan.write(c)
+    plan.write(c, bag_rc=700 if num_ch == 3 else 1000)  # each VL's frames 0.84 / 1.3 us apart
     for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
     n = runt_stream(c, plan, rng, 0, t_end)
@@ -222,17 +229,19 @@ def gen_commit(name, seed):
     plan.write(c)
     for ch in range(2):
         windows(c, plan, ch, WIN_OPENS)
-    # bank 1: RC BAG 1000 -> 4000 on half the RC VLs (violations after TRANSITION), BAG of the
-    # violators 20000 -> 500 (they pass), MFS 60 -> 1518 and of a few RC VLs to 60, JIT moved;
-    # windows at other offsets with the VLs rotated
+    # bank 1: RC BAG and JIT moved (1000 / 300 to 800 / 100 and 600 / 250), BAG of the violators
+    # 15000 -> 500 (they pass), MFS 60 -> 1518 and of a few RC VLs 1518 -> 60; windows at other
+    # offsets with the VLs rotated. No frame meets the swap or the end of TRANSITION, where the
+    # bank a frame is judged on depends on its few ns through the pipeline
     c.lines.append("bank 1")
     mask = 3
     for ch in range(2):
         for i, v in enumerate(plan.rc[ch]):
-            bag = 4000 if i % 2 else 1000
+            # per-VL frames 1.1 to 1.4 us apart: every set passes them with 250 ns or more
+            bag, jit = [(1000, 300), (800, 100), (600, 250)][i % 3]
             mfs = 60 if i % 7 == 3 else 1518
-            c.vl(v, plan.vl_id[v], "rc", mask=mask, flags="rx,int", bag=bag, jit=100 + 50 * (i % 5),
-                 mcfl=2, skew=4000, mfs=mfs)
+            c.vl(v, plan.vl_id[v], "rc", mask=mask, flags="rx,int", bag=bag, jit=jit, mcfl=2,
+                 skew=4000, mfs=mfs)
         for v in plan.tt[ch]:
             c.vl(v, plan.vl_id[v], "tt", mask=mask, flags="rx", skew=4000)
     for v in plan.shared:
@@ -260,10 +269,7 @@ def gen_commit(name, seed):
         hi = min(t_end, lo + CC)
         if lo >= hi:
             break
-        if hi <= gap[0] or lo >= gap[1]:
-            g = ()
-        else:
-            g = (gap,)
+        g = [x for x in (gap, (59700, 60300), (65700, 66300)) if x[0] < hi and x[1] > lo]
         opens = opens_of(cyc) if lo < gap[0] else []
         n += runt_stream(c, plan, rng, lo, hi, gaps=g, win_opens=opens,
                          win_lo=(lambda x: 0 if x < 3 else 1))
@@ -276,27 +282,28 @@ def gen_commit(name, seed):
 
 
 def host_load(c, num_ch, rng, t_end, rc_vls):
-    """Host writers at full load: minimum BE frames to every channel back to back, minimum RC
-    frames on several VLs at a short BAG."""
+    """Host writers at full load: BE frames of 65-66 bytes to every channel back to back and RC
+    frames of 65 bytes (66 with the SN) on several VLs at a short BAG, two cells each."""
     full = (1 << num_ch) - 1
-    c.load_be(full, ECHO.replace(":", ""), 60, 64, 40, t_end)
+    c.load_be(full, ECHO.replace(":", ""), 65, 66, 40, t_end)
     for i, v in enumerate(rc_vls):
-        c.load("rc", v, 60, 600, 37 * i, t_end)
+        c.load("rc", v, 65, 600, 37 * i, t_end)
 
 
 def gen_pop_rate(name, num_ch, seed, t_end, flight):
     rng = random.Random(seed)
     num_vl = 1024 if flight else 64
-    pools = [8, 24, 40, 24, 88, 48] if num_ch == 2 else [64, 240, 480, 96, 960, 480]
+    # every writer reserves 24 cells at sop; RX TT and RC hold one reservation per channel and more
+    pools = [8, 24, 40, 48, 72, 48] if num_ch == 2 else [64, 240, 480, 96, 960, 480]
     c = base_case(name, "Free-list pops: every receiver at minimum frames with BE among them, "
                   "host RC and BE writers at minimum frames", num_ch, pools)
     plan = VlPlan(num_ch, num_vl, rng)
-    plan.write(c)
+    plan.write(c, bag_rc=700 if num_ch == 3 else 1000)
     # host RC VLs, transmit only, at the top of the table
     rc_tx = [num_vl - 2 - 3 * i for i in range(4)]
     mask = (1 << num_ch) - 1
     for i, v in enumerate(rc_tx):
-        c.vl(v, 0x0E00 + i, "rc", mask=mask, flags="tx", prio=i % 4, bag=500, jit=50)
+        c.vl(v, 0x3000 + v, "rc", mask=mask, flags="tx", prio=i % 4, bag=500, jit=50)
     for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
         c.reg(f"ref_limit_be{ch}", 4)
@@ -305,7 +312,7 @@ def gen_pop_rate(name, num_ch, seed, t_end, flight):
     c.opt("rc_jitter", 500000)
     c.opt("be_drop", 1)
     c.opt("be_drop_len", 60)
-    n = runt_stream(c, plan, rng, 0, t_end, be_every=5)
+    n = runt_stream(c, plan, rng, 0, t_end, be_every=5, body=64)
     host_load(c, num_ch, rng, t_end, rc_tx)
     c.opt("max_cycles", (t_end + 600000) // 2)
     c.write()
@@ -318,7 +325,7 @@ def gen_release(name, seed):
     frames on every channel at once needs the whole RX BE pool, so every cell must be back."""
     rng = random.Random(seed)
     num_ch = 2
-    pools = [8, 24, 40, 24, 88, 48]   # RX BE: two maximum frames, one per channel
+    pools = [8, 24, 40, 48, 72, 48]   # RX BE: two maximum frames, one per channel
     c = base_case(name, "Releases at the minimum frame rate on every channel with a commit's "
                   "settle pass; the RX BE pool full again after the traffic", num_ch, pools)
     c.reg("commit_lead", 12000)
@@ -327,7 +334,7 @@ def gen_release(name, seed):
     plan.write(c)
     rc_tx = [62, 59, 56, 53]
     for i, v in enumerate(rc_tx):
-        c.vl(v, 0x0E00 + i, "rc", mask=3, flags="tx", prio=i % 4, bag=500, jit=50)
+        c.vl(v, 0x3000 + v, "rc", mask=3, flags="tx", prio=i % 4, bag=500, jit=50)
     for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
         c.reg(f"ref_limit_be{ch}", 4)
@@ -340,13 +347,13 @@ def gen_release(name, seed):
     c.lines.append("bank 1")
     plan.write(c)
     for i, v in enumerate(rc_tx):
-        c.vl(v, 0x0E00 + i, "rc", mask=3, flags="tx", prio=i % 4, bag=700, jit=50)
+        c.vl(v, 0x3000 + v, "rc", mask=3, flags="tx", prio=i % 4, bag=700, jit=50)
     for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
     c.lines.append("bank -")
     c.lines.append("commit 10000 1 3 ok")
     t_end = 100000
-    n = runt_stream(c, plan, rng, 0, t_end, be_every=7)
+    n = runt_stream(c, plan, rng, 0, t_end, be_every=7, body=64)
     host_load(c, num_ch, rng, t_end, rc_tx)
     # traffic stops; 30 us later, then twice more, one maximum BE frame on every channel at once
     for k in range(3):
