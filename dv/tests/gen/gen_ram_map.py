@@ -13,7 +13,6 @@ from scapy.all import Ether, Raw  # noqa: E402
 
 GEN = "dv/tests/gen/gen_ram_map.py"
 CC = 20000
-RUNT_SLOT = 40     # a 20-byte fragment with its preamble and gap: 6 XGMII words (38.4 ns)
 ECHO = "02:00:00:00:00:02"
 
 
@@ -90,9 +89,10 @@ class VlPlan:
 
 
 def windows(c, plan, ch, opens, lo=0):
-    """one acceptance window per TT frame: [open, open + 500) for the VL the frame carries"""
+    """one acceptance window per TT frame: [open, open + 600) for the VL the frame carries, which
+    arrives 150 to 250 ns after the open"""
     for k, o in enumerate(opens):
-        c.acc(ch, o, o + 500, plan.tt[ch][(k + lo) % len(plan.tt[ch])])
+        c.acc(ch, o, o + 600, plan.tt[ch][(k + lo) % len(plan.tt[ch])])
 
 
 WIN_OPENS = [1000 + 1500 * k for k in range(12)]   # twelve windows a cycle, 8 registers never full
@@ -104,42 +104,40 @@ def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=Tru
     channel's windows, redundant copies of shared VLs on every channel, BAG and MFS violators,
     unknown VLs, bursts of runts; BE frames to the station every be_every slots. body 64 makes
     69-byte frames (VL: body, SN, FCS), whose 65 stored bytes take two cells (the free lists' worst case)."""
-    # XGMII words of /S/ and preamble, the frame, /T/ and 12 idles, 6.4 ns each, less 0.4 ns so
-    # that the receive queue stays fed
-    slot_ns = (8 + body + 5 + 1 + 12 + 7) // 8 * 6.4 - 0.4
-    SLOT = int(slot_ns)
     n = 0
     shared_frames = {}
     for ch in range(plan.num_ch):
         t = t_from + 7 * ch       # channels a few ns apart, so lookups meet at every phase
         slot = 0
         tt_next = {}
+
+        def put(f):
+            # due 2 ns before the line is free: the PHY model sends it after the last one's 12
+            # idles, on the next XGMII word (/S/ and preamble, frame, /T/, idles; 6.4 ns a word)
+            nonlocal t, n
+            c.net_frame(ch, max(t_from, int(t) - 2), f)
+            t += (8 + len(f) + 1 + 12 + 7) // 8 * 6.4
+            n += 1
         while t < t_to:
             if any(a <= t < b for a, b in gaps):
                 t = next(b for a, b in gaps if a <= t < b)
                 continue
             cyc, off = divmod(t, CC)
             # a TT frame 150 ns into each window of this cycle
-            k = next((k for k, o in enumerate(win_opens) if o + 150 <= off < o + 150 + SLOT), -1)
+            k = next((k for k, o in enumerate(win_opens) if o + 150 <= off < o + 250), -1)
             if k >= 0 and (cyc, k) not in tt_next:
                 tt_next[(cyc, k)] = 1
                 lo = win_lo(cyc) if win_lo else 0
                 v = plan.tt[ch][(k + lo) % len(plan.tt[ch])]
-                c.net_frame(ch, t, plan.frame(v, rng, body))
-                t += SLOT
-                n += 1
+                put(plan.frame(v, rng, body))
                 continue
             slot += 1
             if runt_bursts and slot % 97 < 6:
                 v = rng.choice(plan.rc[ch] + plan.unknown)
-                c.net_frame(ch, t, runt(plan.vl_id[v], rng))
-                t += RUNT_SLOT
-                n += 1
+                put(runt(plan.vl_id[v], rng))
                 continue
             if be_every and slot % be_every == 0:
-                c.net_frame(ch, t, fcs(be_frame(STATION, "02:00:00:00:00:10", body + 1, rng)))
-                t += SLOT
-                n += 1
+                put(fcs(be_frame(STATION, "02:00:00:00:00:10", body + 1, rng)))
                 continue
             r = slot % 41
             if r == 0:
@@ -163,9 +161,7 @@ def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=Tru
             else:
                 v = plan.rc[ch][slot % len(plan.rc[ch])]
                 f = plan.frame(v, rng, body)
-            c.net_frame(ch, t, f)
-            t += SLOT
-            n += 1
+            put(f)
     return n
 
 
@@ -367,9 +363,9 @@ def gen_release(name, seed):
 
 
 def main():
-    print("vlt_runts:", gen_runts("vlt_runts", 2, 101, 60000, False), "network frames")
-    print("vlt_runts_flight:", gen_runts("vlt_runts_flight", 3, 102, 40000, True))
-    print("vlt_jit_read:", gen_jit_read("vlt_jit_read", 103, 60000))
+    print("vlt_runts:", gen_runts("vlt_runts", 2, 101, 260000, False), "network frames")
+    print("vlt_runts_flight:", gen_runts("vlt_runts_flight", 3, 102, 150000, True))
+    print("vlt_jit_read:", gen_jit_read("vlt_jit_read", 103, 200000))
     print("vlt_commit:", gen_commit("vlt_commit", 104))
     print("pool_pop_rate:", gen_pop_rate("pool_pop_rate", 2, 105, 60000, False))
     print("pool_pop_rate_flight:", gen_pop_rate("pool_pop_rate_flight", 3, 106, 40000, True))
