@@ -277,13 +277,13 @@ def gen_commit(name, seed):
     return n
 
 
-def host_load(c, num_ch, rng, t_end, rc_vls):
+def host_load(c, num_ch, rng, t_end, rc_vls, rc_period=600):
     """Host writers at full load: BE frames of 65-66 bytes to every channel back to back and RC
     frames of 65 bytes (66 with the SN) on several VLs at a short BAG, two cells each."""
     full = (1 << num_ch) - 1
     c.load_be(full, ECHO.replace(":", ""), 65, 66, 40, t_end)
     for i, v in enumerate(rc_vls):
-        c.load("rc", v, 65, 600, 37 * i, t_end)
+        c.load("rc", v, 65, rc_period, 37 * i, t_end)
 
 
 def gen_pop_rate(name, num_ch, seed, t_end, flight):
@@ -295,11 +295,14 @@ def gen_pop_rate(name, num_ch, seed, t_end, flight):
                   "host RC and BE writers at minimum frames", num_ch, pools)
     plan = VlPlan(num_ch, num_vl, rng)
     plan.write(c, bag_rc=700 if num_ch == 3 else 1000)
-    # host RC VLs, transmit only, at the top of the table
-    rc_tx = [num_vl - 2 - 3 * i for i in range(4)]
+    # host RC VLs, transmit only, at the top of the table. The shaper's sweep visits a VL once
+    # per 2 x NUM_VL cycles (bench 256 ns, flight 4.1 us) and a BAG below that paces at one frame
+    # per pass (units/sched.rst): flight has more VLs at a BAG above the pass
+    n_rc, bag, period = (4, 500, 600) if num_ch == 2 else (12, 5000, 5500)
+    rc_tx = [num_vl - 2 - 3 * i for i in range(n_rc)]
     mask = (1 << num_ch) - 1
     for i, v in enumerate(rc_tx):
-        c.vl(v, 0x3000 + v, "rc", mask=mask, flags="tx", prio=i % 4, bag=500, jit=50)
+        c.vl(v, 0x3000 + v, "rc", mask=mask, flags="tx", prio=i % 4, bag=bag, jit=bag // 10)
     for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
         c.reg(f"ref_limit_be{ch}", 4)
@@ -309,7 +312,7 @@ def gen_pop_rate(name, num_ch, seed, t_end, flight):
     c.opt("be_drop", 1)
     c.opt("be_drop_len", 60)
     n = runt_stream(c, plan, rng, 0, t_end, be_every=5, body=64)
-    host_load(c, num_ch, rng, t_end, rc_tx)
+    host_load(c, num_ch, rng, t_end, rc_tx, period)
     c.opt("max_cycles", (t_end + 600000) // 2)
     c.write()
     return n
