@@ -103,7 +103,8 @@ def runt_stream(c, plan, rng, t_from, t_to, gaps=(), be_every=0, runt_bursts=Tru
     """Every channel at once: back-to-back 64-byte VL frames (body 59), TT frames inside the
     channel's windows, redundant copies of shared VLs on every channel, BAG and MFS violators,
     unknown VLs, bursts of runts; BE frames to the station every be_every slots. body 64 makes
-    69-byte frames (VL: body, SN, FCS), whose 65 stored bytes take two cells (the free lists' worst case)."""
+    69-byte frames (VL: body, SN, FCS), whose 65 stored bytes take two cells (the free lists'
+    worst case)."""
     n = 0
     shared_frames = {}
     for ch in range(plan.num_ch):
