@@ -1,7 +1,7 @@
 # Shared receive VL table, free lists and release pipeline under load (cases from
 # dv/tests/gen/gen_ram_map.py): back-to-back minimum VL frames on every channel at 10 Gbit/s.
-TESTS += tb_vlt_runts tb_vlt_runts_flight tb_vlt_jit_read tb_vlt_commit tb_pool_pop_rate \
-  tb_pool_pop_rate_flight tb_pool_release
+TESTS += tb_vlt_runts tb_vlt_runts_flight tb_vlt_jit_read tb_vlt_jit_read_flight tb_vlt_commit \
+  tb_pool_pop_rate tb_pool_pop_rate_flight tb_pool_release
 
 run_tb_vlt_runts:
 	$(call tb_run,tb_vlt_runts,$(TB_BENCH),vlt_runts.txt,+seed=111)
@@ -13,6 +13,9 @@ run_tb_vlt_runts_flight:
 # TBUS_TIMEOUT (+vl_tbus_mon)
 run_tb_vlt_jit_read:
 	$(call tb_run,tb_vlt_jit_read,$(TB_BENCH),vlt_jit_read.txt,+seed=113 +vl_tbus_mon)
+
+run_tb_vlt_jit_read_flight:
+	$(call tb_run,tb_vlt_jit_read_flight,$(TB_FLIGHT),vlt_jit_read_flight.txt,+seed=118 +vl_tbus_mon)
 
 run_tb_vlt_commit:
 	$(call tb_run,tb_vlt_commit,$(TB_BENCH),vlt_commit.txt,+seed=114 +vl_tbus_mon)

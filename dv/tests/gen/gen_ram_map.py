@@ -197,13 +197,13 @@ def gen_runts(name, num_ch, seed, t_end, flight):
     return n
 
 
-def gen_jit_read(name, seed, t_end):
+def gen_jit_read(name, seed, t_end, num_ch=2):
     rng = random.Random(seed)
     c = base_case(name, "Host read-back of shadow VL words, JIT every other read, under "
-                  "back-to-back minimum VL frames", 2, POOLS_RX[2])
-    plan = VlPlan(2, 64, rng)
-    plan.write(c)
-    for ch in range(2):
+                  "back-to-back minimum VL frames", num_ch, POOLS_RX[num_ch])
+    plan = VlPlan(num_ch, 64 if num_ch == 2 else 1024, rng)
+    plan.write(c, bag_rc=1000 if num_ch == 2 else 700)
+    for ch in range(num_ch):
         windows(c, plan, ch, WIN_OPENS)
     n = runt_stream(c, plan, rng, 0, t_end)
     c.opt("vl_poll", 4)
@@ -370,6 +370,7 @@ def main():
     print("vlt_runts:", gen_runts("vlt_runts", 2, 101, 260000, False), "network frames")
     print("vlt_runts_flight:", gen_runts("vlt_runts_flight", 3, 102, 150000, True))
     print("vlt_jit_read:", gen_jit_read("vlt_jit_read", 103, 200000))
+    print("vlt_jit_read_flight:", gen_jit_read("vlt_jit_read_flight", 108, 100000, 3))
     print("vlt_commit:", gen_commit("vlt_commit", 104))
     print("pool_pop_rate:", gen_pop_rate("pool_pop_rate", 2, 105, 60000, False))
     print("pool_pop_rate_flight:", gen_pop_rate("pool_pop_rate_flight", 3, 106, 40000, True))
