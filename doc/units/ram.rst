@@ -57,13 +57,17 @@ km_ram_1p           ``rst_n`` port; row count need not be a power of two (9,216 
                     write fields separately move to km_ram_1r1w
 km_ram_*_asap7      the area rule; read-select flops (read valid, row, fold slot) reset; the
                     hold register for ``rdata`` stays (data, not reset)
-km_fifo_sync (new)  synchronous first-word-fall-through FIFO in prim/: storage in km_ram_1r1w,
-                    a two-entry output stage so that ``head`` is a flop; a push bypasses into
-                    the output stage only when the storage is empty *and* no storage read is
-                    in flight (push to head in 1 cycle, as now); ports as km_rx_fifo, plus the
-                    checker (no push when full, no pop when empty, head stable until popped,
-                    count bound, and order: a reference queue in the checker compares every
-                    popped word)
+km_fifo_sync        built. Synchronous first-word-fall-through FIFO in prim/: storage in
+                    km_ram_1r1w (DEPTH − 2 words), a two-entry output stage so that ``head``
+                    is a flop. A push bypasses into the stage only when the storage holds no
+                    unread word, and lands behind a word still in flight from it (push to head
+                    in 1 cycle, as before); with no bypass during a read, a push and pop in the
+                    read's cycle and a pop next would leave ``head`` empty for a cycle. While
+                    the storage holds a word, stage and read in flight hold two. Ports, full and
+                    count as the flop FIFO it replaced (km_rx_fifo). Checker: no push when
+                    full, no pop when empty, head stable until popped, count bound, head in
+                    the stage when not empty, and order (a reference queue in the checker
+                    compares every popped word)
 ==================  ======================================================================
 
 The flop model inside km_ram_1r1w applies the mask per bit; a read of the address written on the
@@ -155,6 +159,13 @@ km_async_fifo (PHY, Wishbone)      8 × 10 to 73     CDC wrapper already; flops 
 km_ing_win window registers        8 × 86 / 90      stay registers: compared in parallel every cycle
 km_buf_rdeng read buffer (packed)  4 × 256          stays: tagged reorder buffer, 6 rf32 are larger
 =================================  ===============  ====================================================
+
+Built for the six km_fifo_sync rows: storage of DEPTH − 2 words behind the two-entry stage (beat
+FIFO 30 × 71), so the small FIFOs keep their flop count; under the present 4,096-bit rule every
+one is in flops. km_sch_launch keeps the lane-4 early mark as one flop per slot beside the FIFO
+(the entry is no longer rewritten in place) and compares ``now + 3 ns`` with a marked head's
+time, the same sign as ``now`` against that time less 3 ns. No port of the six units moves by a
+cycle: no budget in doc/units changes.
 
 Shared receive VL table
 -----------------------

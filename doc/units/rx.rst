@@ -27,7 +27,6 @@ km_ing_check   verdict pipeline: MFS, window, GCRA, SN for each rule set; receiv
                expiry sweep
 km_ing_wr      beat FIFO, reservation, writes, fin, descriptor FIFO, VL events
 km_red_vltab   SKEW words (owned, one RAM per bank), deliver-all flag (snooped, two banks)
-km_rx_fifo     small flop FIFO, first-word fall-through
 ============== ==============================================================================
 
 Storage
@@ -50,12 +49,13 @@ receive state            1r1w   NUM_VL x 64 (tag, PSN,    64 x 64      1024 x 64
                                 base B on 40 bits)
 written / fresh bits     flops  3 NUM_VL                  192          3072
 expired bits             flops  NUM_VL                    64           1024
-beat FIFO                flops  32 x 71                   –            –
+beat FIFO                fifo   32 x 71 (km_fifo_sync)    –            –
 ======================== ====== ========================= ============ ==============
 
 Redundancy: SKEW 2 x NUM_VL x 32 (1r1w, one per bank), deliver-all 2 NUM_VL flops, state
 NUM_VL x 105 (tag, last SN, last delivery + SKEW_MAX, SN-0 delivery + SKEW_MAX and its valid bit;
-1r1w), a valid bit and two expired bits per VL in flops, output FIFO 8 deep.
+1r1w), a valid bit and two expired bits per VL in flops, output FIFO 8 deep. The beat, verdict,
+descriptor and output FIFOs are km_fifo_sync (prim).
 
 Ingress pipeline
 ----------------

@@ -212,9 +212,11 @@ Launch [T1]. Each held frame pushed gets one entry in the launch queue with its 
 the Gray count of that adapter steps. The queue runs whatever sync does. The MAC reports each
 held frame's /S/ in push order (``txm_sch_held_sop_i``); one on lane 4 (10G,
 ``txm_sch_sop_lane4_i``) leaves 3.2 ns after its word's edge, so its entry, if not yet stepped,
-moves 3 ns earlier (the nearest mean at the compare's 2 ns steps). The report comes a few
-cycles after the push; if it comes after the earlier time, the step follows at once. With the
-inputs left open, as in a bench without the MAC, the queue keeps the lane-0 times.
+moves 3 ns earlier (the nearest mean at the compare's 2 ns steps): the queue is a km_fifo_sync
+and a flop per slot marks the entry, whose step then compares ``now + 3 ns`` with its time. The
+report comes a few cycles after the push; if it comes after the earlier time, the step follows
+at once. With the inputs left open, as in a bench without the MAC, the queue keeps the lane-0
+times.
 
 Launch compensation and error. The Gray count changes at a core edge in
 ``[dispatch − launch_comp, dispatch − launch_comp + 2 ns)`` (the compare sees the time base

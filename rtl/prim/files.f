@@ -5,5 +5,6 @@ rtl/prim/km_ram_1p_asap7.sv
 rtl/prim/km_ram_1p.sv
 rtl/prim/km_ram_1r1w_asap7.sv
 rtl/prim/km_ram_1r1w.sv
+rtl/prim/km_fifo_sync.sv
 rtl/prim/km_async_fifo.sv
 rtl/prim/km_crc32_64.sv

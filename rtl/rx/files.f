@@ -1,5 +1,4 @@
 rtl/rx/km_ing_pkg.sv
-rtl/rx/km_rx_fifo.sv
 rtl/rx/km_ing_vltab.sv
 rtl/rx/km_ing_acc.sv
 rtl/rx/km_ing_win.sv

@@ -49,7 +49,7 @@ module km_ing_wr
   logic [BEAT_CNT_W-1:0] beat_count;
   ing_fbeat_t beat_head;
 
-  km_rx_fifo #(
+  km_fifo_sync #(
       .WIDTH($bits(ing_fbeat_t)),
       .DEPTH(BEAT_DEPTH)
   ) u_beat_fifo (
@@ -78,7 +78,7 @@ module km_ing_wr
   /* verilator lint_on UNUSEDSIGNAL */
   ing_verdict_t                             verdict_head;
 
-  km_rx_fifo #(
+  km_fifo_sync #(
       .WIDTH($bits(ing_verdict_t)),
       .DEPTH(FRAME_DEPTH)
   ) u_verdict_fifo (
@@ -97,7 +97,7 @@ module km_ing_wr
   logic       desc_full;
   km_rxdesc_t desc_new;
 
-  km_rx_fifo #(
+  km_fifo_sync #(
       .WIDTH($bits(km_rxdesc_t)),
       .DEPTH(DESC_DEPTH)
   ) u_desc_fifo (

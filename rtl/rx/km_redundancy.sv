@@ -373,7 +373,7 @@ module km_redundancy
   logic out_full;  // checker only: the credit check keeps the FIFO from overflowing
   /* verilator lint_on UNUSEDSIGNAL */
 
-  km_rx_fifo #(
+  km_fifo_sync #(
       .WIDTH($bits(km_rxdeliv_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (

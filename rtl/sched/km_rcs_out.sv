@@ -23,47 +23,50 @@ module km_rcs_out
     output logic                    rel_drop_o
 );
 
-  localparam int PTR_W = $clog2(DEPTH);
+  localparam int CNT_W = $clog2(DEPTH + 1);
 
   typedef struct packed {
     km_txdesc_t desc;
     logic       drop;
   } out_t;
 
-  out_t              mem_q    [DEPTH];
-  logic [ PTR_W-1:0] wptr_q;
-  logic [ PTR_W-1:0] rptr_q;
-  logic [CRED_W-1:0] used_q;
+  out_t              push_word;
+  out_t              head;
+  logic              not_empty;
+  logic [ CNT_W-1:0] used;
   logic [CRED_W-1:0] credit_q;
   logic              pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              full;  // unused: credits keep the FIFO from overflowing (asserted there)
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pop        = (used_q != '0) && rel_rdy_i;
-  assign rel_vld_o  = used_q != '0;
-  assign rel_o      = mem_q[rptr_q].desc;
-  assign rel_drop_o = mem_q[rptr_q].drop;
+  assign push_word  = '{desc: push_desc_i, drop: push_drop_i};
+  assign pop        = not_empty && rel_rdy_i;
+  assign rel_vld_o  = not_empty;
+  assign rel_o      = head.desc;
+  assign rel_drop_o = head.drop;
   assign credit_o   = credit_q;
-  assign used_o     = used_q;
+  assign used_o     = CRED_W'(used);
 
-  always_ff @(posedge clk) begin
-    if (push_i) begin
-      mem_q[wptr_q] <= '{desc: push_desc_i, drop: push_drop_i};
-    end
-  end
+  km_fifo_sync #(
+      .WIDTH($bits(out_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_i),
+      .push_data(push_word),
+      .pop      (pop),
+      .not_empty(not_empty),
+      .full     (full),
+      .count    (used),
+      .head     (head)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wptr_q   <= '0;
-      rptr_q   <= '0;
-      used_q   <= '0;
       credit_q <= CRED_W'(DEPTH);
     end else begin
-      if (push_i) begin
-        wptr_q <= wptr_q + PTR_W'(1);
-      end
-      if (pop) begin
-        rptr_q <= rptr_q + PTR_W'(1);
-      end
-      used_q <= used_q + CRED_W'(push_i) - CRED_W'(pop);
       credit_q <= credit_q - CRED_W'(take_enq_i) - CRED_W'(take_sweep_i) + CRED_W'(give_enq_i) +
                   CRED_W'(pop);
     end

@@ -34,50 +34,75 @@ module km_sch_launch
   localparam logic [OPEN_W-1:0] OPEN_MAX = '1;
 
   typedef struct packed {
-    tcmp_t    t;      // launch time
+    tcmp_t    t;     // launch time
     km_rate_e rate;
-    logic     early;  // brought forward for a lane-4 /S/
   } launch_t;
 
-  launch_t                                 fifo_q        [DEPTH];
+  launch_t                                 push_entry;
+  launch_t                                 head;
+  logic                                    not_empty;
+  logic                                    full;
+  logic    [      CNT_W-1:0]               used;
+  // slot of each entry in push order, for the early flags beside the FIFO (a lane-4 /S/ can
+  // mark any queued entry); the FIFO keeps the same order
   logic    [      PTR_W-1:0]               wptr_q;
   logic    [      PTR_W-1:0]               rptr_q;
-  logic    [      CNT_W-1:0]               used_q;
+  logic    [      DEPTH-1:0]               early_q;
   // entries pushed whose start the MAC has not reported yet; saturates if the MAC never reports
   logic    [     OPEN_W-1:0]               open_q;
   logic    [      PTR_W-1:0]               sop_ptr;
   logic                                    sop_in_queue;
   logic                                    bring_forward;
+  logic                                    head_early;
+  logic                                    due_plain;
+  logic                                    due_early;
   logic                                    due;
-  launch_t                                 head;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] bin_q;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] gray_q;
 
-  assign head = fifo_q[rptr_q];
-  // frames leave in dispatch order, so only the oldest needs a compare
-  assign due = (used_q != '0) && t_ge(now_i, head.t);
-  assign room_o = used_q < CNT_W'(DEPTH);
+  assign push_entry = '{
+          t: push_t_i - tcmp_t'(launch_comp_i[push_rate_i]) - tcmp_t'(CORE_NS),
+          rate: push_rate_i
+      };
+
+  km_fifo_sync #(
+      .WIDTH($bits(launch_t)),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push_i),
+      .push_data(push_entry),
+      .pop      (due),
+      .not_empty(not_empty),
+      .full     (full),
+      .count    (used),
+      .head     (head)
+  );
+
+  // frames leave in dispatch order, so only the oldest needs a compare; an entry brought
+  // forward is due LANE4_NS early, now + LANE4_NS >= t being now >= t - LANE4_NS
+  assign head_early = early_q[rptr_q];
+  assign due_plain = t_ge(now_i, head.t);
+  assign due_early = t_ge_add(now_i, tcmp_t'(LANE4_NS), head.t);
+  assign due = not_empty && (head_early ? due_early : due_plain);
+  assign room_o = !full;
   assign step_o = due;
-  assign step_early_o = head.early;
+  assign step_early_o = head_early;
 
   // The reported frame is the oldest open one: open_q entries back from the write pointer. One
   // that has already stepped is no longer queued and needs nothing.
   assign sop_ptr = wptr_q - PTR_W'(open_q);
-  assign sop_in_queue  = (open_q != '0) && (open_q <= OPEN_W'(used_q))
+  assign sop_in_queue  = (open_q != '0) && (open_q <= OPEN_W'(used))
                       && !(due && (sop_ptr == rptr_q));
   assign bring_forward = held_sop_i && sop_lane4_i && sop_in_queue;
 
-  always_ff @(posedge clk) begin
-    if (push_i) begin
-      fifo_q[wptr_q] <= '{
-          t: push_t_i - tcmp_t'(launch_comp_i[push_rate_i]) - tcmp_t'(CORE_NS),
-          rate: push_rate_i,
-          early: 1'b0
-      };
-    end
-    if (bring_forward) begin
-      fifo_q[sop_ptr].t     <= fifo_q[sop_ptr].t - tcmp_t'(LANE4_NS);
-      fifo_q[sop_ptr].early <= 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= '0;
+    end else begin
+      if (push_i) early_q[wptr_q] <= 1'b0;
+      if (bring_forward) early_q[sop_ptr] <= 1'b1;
     end
   end
 
@@ -95,7 +120,6 @@ module km_sch_launch
     if (!rst_n) begin
       wptr_q <= '0;
       rptr_q <= '0;
-      used_q <= '0;
     end else begin
       if (push_i) begin
         wptr_q <= wptr_q + PTR_W'(1);
@@ -103,7 +127,6 @@ module km_sch_launch
       if (due) begin
         rptr_q <= rptr_q + PTR_W'(1);
       end
-      used_q <= used_q + CNT_W'(push_i) - CNT_W'(due);
     end
   end
 

@@ -1,4 +1,4 @@
-// Small flop FIFO for one statistics event source; a push into a full FIFO is refused and
+// Event FIFO for one statistics event source (km_fifo_sync); a push into a full FIFO is refused and
 // reported (the caller makes it sticky), never dropped silently.
 module km_stats_evq #(
     parameter int WIDTH = 16,
@@ -15,38 +15,31 @@ module km_stats_evq #(
 );
 
   localparam int DEPTH = 1 << DEPTH_LOG2;
-  localparam int PTR_W = DEPTH_LOG2 + 1;  // extra wrap bit tells full from empty
+  localparam int CNT_W = DEPTH_LOG2 + 1;
 
-  logic [DEPTH-1:0][WIDTH-1:0] mem_q;
-  logic [PTR_W-1:0]            wr_ptr_q;
-  logic [PTR_W-1:0]            rd_ptr_q;
-  logic                        full;
-  logic                        empty;
-  logic                        wr_en;
-  logic                        rd_en;
+  logic             full;
+  logic             wr_en;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CNT_W-1:0] count;  // not needed: full and vld_o say all
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign empty = wr_ptr_q == rd_ptr_q;
-  assign full  = wr_ptr_q == {~rd_ptr_q[PTR_W-1], rd_ptr_q[PTR_W-2:0]};
+  // the FIFO never sees a push into full: it is refused here and reported
   assign wr_en = push_i && !full;
-  assign rd_en = pop_i && !empty;
+  assign ovf_o = push_i && full;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_ptr_q <= '0;
-    else if (wr_en) wr_ptr_q <= wr_ptr_q + PTR_W'(1);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rd_ptr_q <= '0;
-    else if (rd_en) rd_ptr_q <= rd_ptr_q + PTR_W'(1);
-  end
-
-  // storage qualified by the pointers
-  always_ff @(posedge clk) begin
-    if (wr_en) mem_q[wr_ptr_q[DEPTH_LOG2-1:0]] <= push_data_i;
-  end
-
-  assign ovf_o  = push_i && full;
-  assign vld_o  = !empty;
-  assign data_o = mem_q[rd_ptr_q[DEPTH_LOG2-1:0]];
+  km_fifo_sync #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (wr_en),
+      .push_data(push_data_i),
+      .pop      (pop_i),
+      .not_empty(vld_o),
+      .full     (full),
+      .count    (count),
+      .head     (data_o)
+  );
 
 endmodule

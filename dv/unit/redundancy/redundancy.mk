@@ -1,6 +1,6 @@
 TESTS += unit_redundancy unit_redundancy_flight
 REDUNDANCY_SRC = rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f rtl/rx/km_ing_pkg.sv \
-  rtl/rx/km_rx_fifo.sv rtl/rx/km_red_vltab.sv rtl/rx/km_vl_expiry.sv rtl/rx/km_vl_expiry_chk.sv \
+  rtl/rx/km_red_vltab.sv rtl/rx/km_vl_expiry.sv rtl/rx/km_vl_expiry_chk.sv \
   rtl/rx/km_redundancy.sv \
   $(wildcard rtl/rx/km_redundancy_chk.sv) dv/unit/redundancy/tb_redundancy.sv
 run_unit_redundancy:
