@@ -562,10 +562,12 @@ figures unless marked.
      - C
      - km_fifo_sync: a push bypasses into the output stage while a storage read is in flight
        and lands beside or over the older word; the checker sees no fault.
-     - Bypass only with the storage empty and no read in flight; the checker compares every
-       popped word with a reference queue.
-     - planned: unit_fifo_sync (random push and pop on fixed seeds, pushes during a refill),
-       the order check at every instance
+     - Bypass only with no unread word in the storage, and into the stage entry behind the
+       word in flight (no bypass at all during a read would leave ``head`` empty for a cycle
+       after a push and pop in that cycle); the checker compares every popped word with a
+       reference queue.
+     - the order check at every instance in every run; planned: unit_fifo_sync (random push
+       and pop on fixed seeds, pushes during a refill)
    * - M7
      - M
      - Under a fold a read and a write of one row meet often (a pop of cell 4r+1, a link write

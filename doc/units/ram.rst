@@ -64,7 +64,7 @@ km_fifo_sync        built. Synchronous first-word-fall-through FIFO in prim/: st
                     in 1 cycle, as before); with no bypass during a read, a push and pop in the
                     read's cycle and a pop next would leave ``head`` empty for a cycle. While
                     the storage holds a word, stage and read in flight hold two. Ports, full and
-                    count as the flop FIFO it replaced (km_rx_fifo). Checker: no push when
+                    count as the flop FIFO it replaced, cycle for cycle. Checker: no push when
                     full, no pop when empty, head stable until popped, count bound, head in
                     the stage when not empty, and order (a reference queue in the checker
                     compares every popped word)
