@@ -30,7 +30,6 @@ km_ing_check   verdict pipeline: MFS, window, GCRA, SN for each rule set; receiv
                expiry sweep
 km_ing_wr      beat FIFO, reservation, writes, fin, descriptor FIFO, VL events
 km_red_vltab   SKEW words (owned, both banks in one RAM word), deliver-all (snooped, 2 banks)
-km_rx_fifo     small flop FIFO, first-word fall-through
 ============== ==============================================================================
 
 Storage
@@ -56,13 +55,14 @@ fresh bits               flops  NUM_VL                    64           1024
 expired bits             flops  NUM_VL                    64           1024
 VL result FIFO           flops  3 x 208 (both banks)      3 x 208      3 x 208
 beat delay line s1..s(V) flops  V x 142                   6 x 142      8 x 142
-beat FIFO                flops  32 x 71                   –            –
+beat FIFO                fifo   32 x 71 (km_fifo_sync)    –            –
 ======================== ====== ========================= ============ ==============
 
 Redundancy: SKEW NUM_VL x 2 x 32 (1r1w, banks 0 and 1 as lanes of one word), deliver-all
 2 NUM_VL flops, state NUM_VL x 105 (tag, last SN, last delivery + SKEW_MAX, SN-0 delivery +
 SKEW_MAX and its valid bit; 1r1w), a valid bit and two expired bits per VL in flops, output FIFO
-8 deep.
+8 deep. The beat, verdict, descriptor and output FIFOs and the VL result FIFO are km_fifo_sync
+(prim).
 
 Ingress pipeline
 ----------------

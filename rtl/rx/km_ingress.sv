@@ -205,7 +205,7 @@ module km_ingress
   ing_vl_t                           vl_fs;
   ing_vl_t                           vl_old_fs;
 
-  km_rx_fifo #(
+  km_fifo_sync #(
       .WIDTH(RSP_W),
       .DEPTH(RSP_DEPTH)
   ) u_vlt_rsp (
