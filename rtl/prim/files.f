@@ -1,3 +1,4 @@
+rtl/prim/km_ram_map_pkg.sv
 rtl/prim/km_sync_2ff.sv
 rtl/prim/km_sync_gray.sv
 rtl/prim/km_rst_sync.sv

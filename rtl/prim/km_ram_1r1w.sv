@@ -16,8 +16,26 @@ module km_ram_1r1w #(
 );
 
 `ifdef KM_ASAP7_MACROS
-  localparam int FLOP_MAX_BITS = 4096;  // at or below this an array stays in flops
-  localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_MAX_BITS;
+  // Flops or macros by the area rule; the asap7 wrapper builds the same tiling.
+  localparam km_ram_map_pkg::km_ram_tiling_t TILING = km_ram_map_pkg::km_ram_tiling(
+      1'b0, DEPTH, WIDTH
+  );
+  localparam bit USE_MACRO = TILING.use_macro;
+`ifdef KM_RAM_MAP_REPORT
+  // One line per instance for syn/ram_map.py: kind, words, bits, macro or flops, fold, rows,
+  // columns, area with halo and area in flops (um^2).
+  $info(
+      "km_ram_map %m 1r1w %0d %0d %s %0d %0d %0d %0d %0d",
+      DEPTH,
+      WIDTH,
+      USE_MACRO ? km_ram_map_pkg::MACRO_NAME[TILING.macro] : "flops",
+      TILING.fold,
+      TILING.rows,
+      TILING.cols,
+      TILING.area_nm2 / 1_000_000,
+      TILING.flop_nm2 / 1_000_000
+  );
+`endif
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif

@@ -1,9 +1,13 @@
-// ASAP7 mapping of km_ram_1r1w: a depth-by-width tiling of one fakeregfile macro (1R1W), the
-// macro picked at elaboration for least placed area. Compiled only with KM_ASAP7_MACROS.
+// ASAP7 mapping of km_ram_1r1w (and of km_ram_1p on regfiles): a tiling of one fakeregfile macro
+// as km_ram_map_pkg picks it, FOLD words per macro row, a row write buffer when folded.
+// Compiled only with KM_ASAP7_MACROS.
 `ifdef KM_ASAP7_MACROS
-module km_ram_1r1w_asap7 #(
+module km_ram_1r1w_asap7
+  import km_ram_map_pkg::*;
+#(
     parameter int DEPTH = 256,
     parameter int WIDTH = 32,
+    parameter bit ONE_PORT = 1'b0,  // under km_ram_1p: never a read and a write in one cycle
     localparam int AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk,
@@ -17,118 +21,210 @@ module km_ram_1r1w_asap7 #(
     output logic [WIDTH-1:0] rdata
 );
 
-  localparam int MACRO_IDX_W = 2;
-
-  typedef enum logic [MACRO_IDX_W-1:0] {
-    FAKEREGFILE_32X46,
-    FAKEREGFILE_64X64,
-    FAKEREGFILE_128X64,
-    NUM_MACRO
-  } macro_e;
-
-  typedef struct packed {
-    int depth;
-    int width;
-    int x_nm;
-    int y_nm;
-  } macro_geom_t;
-
-  // Words, bits and footprint (nm, from the platform LEF files), in macro_e order.
-  localparam macro_geom_t MACRO_GEOM[NUM_MACRO] = '{
-      '{32, 46, 6080, 16800},  // fakeregfile_32x46
-      '{64, 64, 8360, 28000},  // fakeregfile_64x64
-      '{128, 64, 8360, 33600}  // fakeregfile_128x64
-  };
-  localparam int HALO_NM = 2000;  // placement halo per side, as the flow's MACRO_PLACE_HALO
-
-  function automatic int macro_tiles(macro_e m);
-    return ((DEPTH + MACRO_GEOM[m].depth - 1) / MACRO_GEOM[m].depth) *
-        ((WIDTH + MACRO_GEOM[m].width - 1) / MACRO_GEOM[m].width);
-  endfunction
-
-  function automatic longint macro_area(macro_e m);
-    return longint'(macro_tiles(m)) * (longint'(MACRO_GEOM[m].x_nm) + 2 * HALO_NM) *
-        (longint'(MACRO_GEOM[m].y_nm) + 2 * HALO_NM);
-  endfunction
-
-  // Least total area with halos (which also favours fewer, larger macros); on a tie the fewer.
-  function automatic macro_e pick_macro();
-    macro_e best = macro_e'(0);
-    for (int i = 1; i < NUM_MACRO; i++) begin
-      macro_e m = macro_e'(i);
-      longint area = macro_area(m);
-      longint best_area = macro_area(best);
-      if (area < best_area || (area == best_area && macro_tiles(m) < macro_tiles(best))) begin
-        best = m;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam macro_e MACRO = pick_macro();
+  localparam km_ram_tiling_t TILING = km_ram_tiling(ONE_PORT, DEPTH, WIDTH);
+  localparam km_macro_e MACRO = TILING.macro;
+  localparam int FOLD = TILING.fold;
+  localparam int ROWS = TILING.rows;  // depth tiles
+  localparam int COLS = TILING.cols;  // width tiles, 1 when folded
   localparam int M_DEPTH = MACRO_GEOM[MACRO].depth;
   localparam int M_WIDTH = MACRO_GEOM[MACRO].width;
   localparam int M_AW = $clog2(M_DEPTH);
-  localparam int ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;  // depth tiles
-  localparam int COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;  // width tiles
-  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam int PAD_W = COLS * M_WIDTH;
+  localparam int SLOT_SHIFT = $clog2(FOLD);
+  localparam int SLOT_W = (FOLD > 1) ? SLOT_SHIFT : 1;
+  localparam int TILE_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int RA_W = M_AW + TILE_W;  // macro row address: macro address, then tile
+  localparam int PAD_W = COLS * M_WIDTH;  // one macro row across the columns
+  localparam bit WBUF = FOLD > 1 && !ONE_PORT;
 
-  logic [M_AW-1:0] macro_waddr;
-  logic [M_AW-1:0] macro_raddr;
-  logic [ROW_W-1:0] wrow;
-  logic [ROW_W-1:0] rrow;
-  logic [PAD_W-1:0] wdata_pad;
+  if (!is_regfile(MACRO)) begin : g_not_regfile
+    $fatal(1, "km_ram_1r1w_asap7: the tiling is not on a regfile");
+  end
+
+  // Row and fold slot of a word address; a row address keeps every bit of an in-range address.
+  function automatic logic [RA_W-1:0] row_of(logic [AW-1:0] addr);
+    return RA_W'(addr >> SLOT_SHIFT);
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot is the low bits only
+  function automatic logic [SLOT_W-1:0] slot_of(logic [AW-1:0] addr);
+    return (FOLD > 1) ? SLOT_W'(addr) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_off UNUSEDSIGNAL */  // top row bits are zero when ROWS is not a power of two
+  logic [RA_W-1:0] wr_row;
+  logic [RA_W-1:0] rd_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_W-1:0] wr_slot;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [PAD_W-1:0] user_row_wdata;  // the word in every slot, the mask in its own slot only
+  logic [PAD_W-1:0] user_row_wmask;
+
+  // What the macros see: one row write (the user's or the buffer's) and the user's read.
+  logic mac_wen;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RA_W-1:0] mac_wrow;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAD_W-1:0] mac_wdata;
+  logic [PAD_W-1:0] mac_wmask;
+
+  // Row write buffer state (constant when not folded) and the read-side overlay from it.
+  logic buf_valid;
+  logic [RA_W-1:0] buf_row;
+  logic ovl_hit_q;
+  logic [WIDTH-1:0] ovl_data_q;
+  logic [WIDTH-1:0] ovl_mask_q;
+
+  logic read_q;
+  logic [TILE_W-1:0] read_tile_q;
+  logic [SLOT_W-1:0] read_slot_q;
+  logic [WIDTH-1:0] rdata_hold_q;
   /* verilator lint_off UNUSEDSIGNAL */  // pad bits of the last column are never read
   logic [PAD_W-1:0] row_rdata[ROWS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic read_q;
-  logic [ROW_W-1:0] read_row_q;
-  logic [WIDTH-1:0] rdata_hold_q;
+  logic [WIDTH-1:0] macro_word;
 
-  if (ROWS > 1) begin : g_rows
-    assign macro_waddr = waddr[M_AW-1:0];
-    assign macro_raddr = raddr[M_AW-1:0];
-    assign wrow = waddr[AW-1:M_AW];
-    assign rrow = raddr[AW-1:M_AW];
-  end else begin : g_one_row
-    assign macro_waddr = M_AW'(waddr);
-    assign macro_raddr = M_AW'(raddr);
-    assign wrow = '0;
-    assign rrow = '0;
+  assign wr_row  = row_of(waddr);
+  assign rd_row  = row_of(raddr);
+  assign wr_slot = slot_of(waddr);
+  assign rd_slot = slot_of(raddr);
+
+  always_comb begin
+    user_row_wdata = '0;
+    user_row_wmask = '0;
+    for (int s = 0; s < FOLD; s++) begin
+      user_row_wdata[s*WIDTH+:WIDTH] = wdata;
+      if (wr_slot == SLOT_W'(s)) user_row_wmask[s*WIDTH+:WIDTH] = wmask;
+    end
   end
 
-  logic [PAD_W-1:0] wmask_pad;
-  assign wdata_pad = PAD_W'(wdata);
-  assign wmask_pad = PAD_W'(wmask);
+  if (WBUF) begin : g_wbuf
+    // A write to the cycle's read row would put a read and a write of one row on the macro,
+    // which the platform does not define: it waits in this one-row buffer instead.
+    logic buf_valid_q;
+    logic [RA_W-1:0] buf_row_q;
+    logic [PAD_W-1:0] buf_data_q;
+    logic [PAD_W-1:0] buf_mask_q;
+    logic buf_hit;  // the write is to the buffered row: merge, the new mask wins
+    logic conflict;  // the write is to the read row: into the buffer
+    logic direct;  // the write goes straight to the macro
+    logic drain;  // the buffer goes to the macro: write port free, its row not being read
+    logic ovl_hit;
+    logic [PAD_W-1:0] merged_data;
+    logic [PAD_W-1:0] merged_mask;
+    logic [WIDTH-1:0] buf_slot_data[FOLD];
+    logic [WIDTH-1:0] buf_slot_mask[FOLD];
+
+    assign buf_hit = wen && buf_valid_q && (wr_row == buf_row_q);
+    assign conflict = wen && ren && (wr_row == rd_row);
+    assign direct = wen && !conflict && !buf_hit;
+    // A conflicting write to another row drains the old one: its row is not the read row.
+    assign drain = buf_valid_q && !direct && !(ren && (rd_row == buf_row_q));
+    assign merged_data = (buf_data_q & ~user_row_wmask) | (user_row_wdata & user_row_wmask);
+    assign merged_mask = buf_mask_q | user_row_wmask;
+
+    assign mac_wen = direct || drain;
+    assign mac_wrow = direct ? wr_row : buf_row_q;
+    assign mac_wdata = direct ? user_row_wdata : (buf_hit ? merged_data : buf_data_q);
+    assign mac_wmask = direct ? user_row_wmask : (buf_hit ? merged_mask : buf_mask_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_valid_q <= 1'b0;
+      end else if (conflict) begin
+        buf_valid_q <= 1'b1;
+      end else if (drain) begin
+        buf_valid_q <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_row_q <= '0;
+      end else if (conflict) begin
+        buf_row_q <= wr_row;
+      end
+    end
+
+    // Data and mask, loaded whole whenever the buffer fills; used only while it is valid.
+    always_ff @(posedge clk) begin
+      if (conflict) begin
+        buf_data_q <= buf_hit ? merged_data : user_row_wdata;
+        buf_mask_q <= buf_hit ? merged_mask : user_row_wmask;
+      end
+    end
+
+    // A read of the buffered row takes the buffer as it was before this cycle's write, which
+    // keeps the old-word rule; the macro supplies the bits the buffer does not hold.
+    for (genvar s = 0; s < FOLD; s++) begin : g_slot
+      assign buf_slot_data[s] = buf_data_q[s*WIDTH+:WIDTH];
+      assign buf_slot_mask[s] = buf_mask_q[s*WIDTH+:WIDTH];
+    end
+
+    assign ovl_hit = ren && buf_valid_q && (rd_row == buf_row_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ovl_hit_q <= 1'b0;
+      end else begin
+        ovl_hit_q <= ovl_hit;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (ovl_hit) begin
+        ovl_data_q <= buf_slot_data[rd_slot];
+        ovl_mask_q <= buf_slot_mask[rd_slot];
+      end
+    end
+
+    assign buf_valid = buf_valid_q;
+    assign buf_row   = buf_row_q;
+  end else begin : g_direct
+    // Unfolded (a row is one word) or one port: the user's write goes straight to the macro.
+    assign mac_wen    = wen;
+    assign mac_wrow   = wr_row;
+    assign mac_wdata  = user_row_wdata;
+    assign mac_wmask  = user_row_wmask;
+    assign buf_valid  = 1'b0;
+    assign buf_row    = '0;
+    assign ovl_hit_q  = 1'b0;
+    assign ovl_data_q = '0;
+    assign ovl_mask_q = '0;
+  end
 
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     logic tile_wen;
     logic tile_ren;
-    assign tile_wen = wen && (wrow == ROW_W'(r));
-    assign tile_ren = ren && (rrow == ROW_W'(r));
+    logic [M_AW-1:0] tile_waddr;
+    logic [M_AW-1:0] tile_raddr;
+
+    assign tile_wen   = mac_wen && (ROWS == 1 || mac_wrow[RA_W-1:M_AW] == TILE_W'(r));
+    assign tile_ren   = ren && (ROWS == 1 || rd_row[RA_W-1:M_AW] == TILE_W'(r));
+    assign tile_waddr = mac_wrow[M_AW-1:0];
+    assign tile_raddr = rd_row[M_AW-1:0];
 
     for (genvar c = 0; c < COLS; c++) begin : g_col
       logic [M_WIDTH-1:0] tile_wdata;
       logic [M_WIDTH-1:0] tile_wmask;
       logic [M_WIDTH-1:0] tile_rdata;
 
-      assign tile_wdata = wdata_pad[c*M_WIDTH+:M_WIDTH];
-      assign tile_wmask = wmask_pad[c*M_WIDTH+:M_WIDTH];
+      assign tile_wdata = mac_wdata[c*M_WIDTH+:M_WIDTH];
+      assign tile_wmask = mac_wmask[c*M_WIDTH+:M_WIDTH];
       assign row_rdata[r][c*M_WIDTH+:M_WIDTH] = tile_rdata;
 
-      // Both ports on the one core clock; the user's bit mask goes to the macro's.
+      // Both ports on the one core clock; the bit mask writes only the slot.
       case (MACRO)
         FAKEREGFILE_32X46: begin : g_m
           fakeregfile_32x46 u_macro (
               .wclk     (clk),
               .wen_in   (tile_wen),
-              .waddr_in (macro_waddr),
+              .waddr_in (tile_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
-              .raddr_in (macro_raddr),
+              .raddr_in (tile_raddr),
               .rdata_out(tile_rdata)
           );
         end
@@ -136,12 +232,12 @@ module km_ram_1r1w_asap7 #(
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (tile_wen),
-              .waddr_in (macro_waddr),
+              .waddr_in (tile_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
-              .raddr_in (macro_raddr),
+              .raddr_in (tile_raddr),
               .rdata_out(tile_rdata)
           );
         end
@@ -149,24 +245,24 @@ module km_ram_1r1w_asap7 #(
           fakeregfile_128x64 u_macro (
               .wclk     (clk),
               .wen_in   (tile_wen),
-              .waddr_in (macro_waddr),
+              .waddr_in (tile_waddr),
               .wdata_in (tile_wdata),
               .wmask_in (tile_wmask),
               .rclk     (clk),
               .ren_in   (tile_ren),
-              .raddr_in (macro_raddr),
+              .raddr_in (tile_raddr),
               .rdata_out(tile_rdata)
           );
         end
-        default:
-        ;
+        default: begin : g_m
+          assign tile_rdata = '0;  // not reached: g_not_regfile stops elaboration
+        end
       endcase
     end
   end
 
-  // Keep the last read word in the wrapper: the macro output is not defined on idle cycles.
-  // The read select is reset so that rdata comes from the hold register, never from an
-  // undefined macro row, until a read.
+  // Read select: reset, so that rdata comes from the hold register, never from an undefined
+  // macro row, until the first read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_q <= 1'b0;
@@ -177,21 +273,41 @@ module km_ram_1r1w_asap7 #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_row_q <= '0;
+      read_tile_q <= '0;
+      read_slot_q <= '0;
     end else if (ren) begin
-      read_row_q <= rrow;
+      read_tile_q <= (ROWS > 1) ? rd_row[RA_W-1:M_AW] : '0;
+      read_slot_q <= rd_slot;
     end
   end
 
-  // Data only, not reset: before the first read rdata is undefined, as in the flop model, and
-  // no user looks at it then.
+  if (FOLD > 1) begin : g_fold_mux
+    logic [WIDTH-1:0] slot_rdata[FOLD];
+    for (genvar s = 0; s < FOLD; s++) begin : g_slot
+      assign slot_rdata[s] = row_rdata[read_tile_q][s*WIDTH+:WIDTH];
+    end
+    assign macro_word = slot_rdata[read_slot_q];
+  end else begin : g_no_fold
+    assign macro_word = row_rdata[read_tile_q][WIDTH-1:0];
+  end
+
+  // Keep the last read word: the macro output is not defined on idle cycles. Data only, not
+  // reset: before the first read rdata is undefined, as in the flop model.
   always_ff @(posedge clk) begin
     if (read_q) begin
       rdata_hold_q <= rdata;
     end
   end
 
-  assign rdata = read_q ? row_rdata[read_row_q][WIDTH-1:0] : rdata_hold_q;
+  always_comb begin
+    if (!read_q) begin
+      rdata = rdata_hold_q;
+    end else if (ovl_hit_q) begin
+      rdata = (macro_word & ~ovl_mask_q) | (ovl_data_q & ovl_mask_q);
+    end else begin
+      rdata = macro_word;
+    end
+  end
 
 endmodule
 `endif
