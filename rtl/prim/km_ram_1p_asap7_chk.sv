@@ -5,7 +5,9 @@ module km_ram_1p_asap7_chk #(
     parameter int ROW_W = 1
 ) (
     input logic             clk,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
     input logic             rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input logic             read_q,
     input logic [ROW_W-1:0] read_row_q
 );

@@ -10,7 +10,9 @@ module km_ram_1r1w_asap7_chk #(
     parameter bit ONE_PORT = 1'b0
 ) (
     input logic              clk,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff samples the async reset; checker only
     input logic              rst_n,
+    /* verilator lint_on SYNCASYNCNET */
     input logic              wen,
     input logic [    AW-1:0] waddr,
     input logic              ren,
