@@ -22,17 +22,9 @@ module km_ram_1p #(
 `ifdef KM_RAM_MAP_REPORT
   // One line per instance for syn/ram_map.py: kind, words, bits, macro or flops, fold, rows,
   // columns, area with halo and area in flops (um^2).
-  $info(
-      "km_ram_map %m 1p %0d %0d %s %0d %0d %0d %0d %0d",
-      DEPTH,
-      WIDTH,
-      USE_MACRO ? km_ram_map_pkg::MACRO_NAME[TILING.macro] : "flops",
-      TILING.fold,
-      TILING.rows,
-      TILING.cols,
-      TILING.area_nm2 / 1_000_000,
-      TILING.flop_nm2 / 1_000_000
-  );
+  $info("km_ram_map %m 1p %0d %0d %s %0d %0d %0d %0d %0d", DEPTH, WIDTH,
+        USE_MACRO ? km_ram_map_pkg::MACRO_NAME[TILING.macro] : "flops", TILING.fold, TILING.rows,
+        TILING.cols, TILING.area_nm2 / 1_000_000, TILING.flop_nm2 / 1_000_000);
 `endif
 `else
   localparam bit USE_MACRO = 1'b0;

@@ -18,8 +18,9 @@ module km_ram_1p_asap7_chk #(
   always @(posedge clk) if (warm_q != 2'd3) warm_q <= warm_q + 2'd1;
 
   a_read_sel_known :
-  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3)
-      !$isunknown({read_q, read_row_q}));
+  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3) !$isunknown(
+      {read_q, read_row_q}
+  ));
 
 endmodule
 

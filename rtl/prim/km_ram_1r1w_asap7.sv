@@ -254,9 +254,8 @@ module km_ram_1r1w_asap7
               .rdata_out(tile_rdata)
           );
         end
-        default: begin : g_m
-          assign tile_rdata = '0;  // not reached: g_not_regfile stops elaboration
-        end
+        default:  // not reached: g_not_regfile stops elaboration
+        ;
       endcase
     end
   end

@@ -36,12 +36,14 @@ module km_ram_1r1w_asap7_chk #(
   always @(posedge clk) if (warm_q != 2'd3) warm_q <= warm_q + 2'd1;
 
   a_read_sel_known :
-  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3)
-      !$isunknown({read_q, read_tile_q, read_slot_q, buf_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3) !$isunknown(
+      {read_q, read_tile_q, read_slot_q, buf_valid}
+  ));
 
   a_buf_row_known :
-  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3)
-      buf_valid |-> !$isunknown(buf_row));
+  assert property (@(posedge clk) disable iff (!rst_n || warm_q != 2'd3) buf_valid |-> !$isunknown(
+      buf_row
+  ));
 
   if (ONE_PORT) begin : g_one_port
     a_one_access :

@@ -89,11 +89,11 @@ package km_ram_map_pkg;
   typedef struct packed {
     logic      use_macro;
     km_macro_e macro;
-    int        fold;      // words per macro row (1, 2, 4, 8)
-    int        rows;      // depth tiles
-    int        cols;      // width tiles (1 when folded)
-    longint    area_nm2;  // macros with halo
-    longint    flop_nm2;  // the same bits in flops
+    int        fold;       // words per macro row (1, 2, 4, 8)
+    int        rows;       // depth tiles
+    int        cols;       // width tiles (1 when folded)
+    longint    area_nm2;   // macros with halo
+    longint    flop_nm2;   // the same bits in flops
   } km_ram_tiling_t;
 
   function automatic longint macro_nm2(km_macro_e m);
@@ -126,7 +126,7 @@ package km_ram_map_pkg;
     km_ram_tiling_t best;
     longint least;
     int last;
-    last = one_port ? int'(NUM_MACRO) : int'(NUM_REGFILE);
+    last  = one_port ? int'(NUM_MACRO) : int'(NUM_REGFILE);
     least = 0;
     for (int i = 0; i < last; i++) begin
       for (int f = 1; f <= MAX_FOLD; f *= 2) begin
@@ -145,7 +145,7 @@ package km_ram_map_pkg;
         end
       end
     end
-    best.flop_nm2 = longint'(depth) * longint'(width) * FLOP_BIT_NM2;
+    best.flop_nm2  = longint'(depth) * longint'(width) * FLOP_BIT_NM2;
     best.use_macro = best.rows != 0 && best.area_nm2 < best.flop_nm2;
     return best;
   endfunction
