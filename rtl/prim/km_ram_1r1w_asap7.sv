@@ -51,10 +51,8 @@ module km_ram_1r1w_asap7
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  /* verilator lint_off UNUSEDSIGNAL */  // top row bits are zero when ROWS is not a power of two
   logic [RA_W-1:0] wr_row;
   logic [RA_W-1:0] rd_row;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SLOT_W-1:0] wr_slot;
   logic [SLOT_W-1:0] rd_slot;
   logic [PAD_W-1:0] user_row_wdata;  // the word in every slot, the mask in its own slot only
@@ -62,9 +60,7 @@ module km_ram_1r1w_asap7
 
   // What the macros see: one row write (the user's or the buffer's) and the user's read.
   logic mac_wen;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [RA_W-1:0] mac_wrow;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [PAD_W-1:0] mac_wdata;
   logic [PAD_W-1:0] mac_wmask;
 
