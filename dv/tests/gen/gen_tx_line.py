@@ -11,7 +11,7 @@ PEER_HEX = PEER.replace(":", "")
 BYTE_PS = {"10G": 800, "1G": 8000, "100M": 80000}
 MAX_WIRE = 8 + 1518 + 12  # longest frame with preamble and IFG, bytes
 TT_WIRE = 8 + 64 + 12     # a 59-byte host TT frame: padded, SN, FCS
-LEAD_MIN = {"10G": 126, "1G": 240, "100M": 1392}  # code 16's pipeline minimum (units/sched.rst)
+LEAD_MIN = {"10G": 228, "1G": 342, "100M": 1494}  # code 16 minimum, bench (units/sched.rst)
 
 
 def wire_ns(rate, nbytes):
@@ -238,8 +238,8 @@ def gen_lead():
     """Code 16 (units/sched.rst). tx_lead_100m: lead 130 us at 100 Mbit/s (above 16 bits, under
     the 400 us cycle), a TT frame admitted 100 us before its dispatch waits for the next cycle's,
     RESERVE entries under maximum-length BE, and a commit of the same tables is accepted.
-    tx_lead_short: lead 125 ns, under every rate's minimum: a commit with entries on ch1 fails at
-    10G, 1G and 100M, one with no entries (a VL change) is accepted."""
+    tx_lead_short: lead 1 ns under the 10G minimum, so under every rate's: a commit with entries
+    on ch1 fails at 10G, 1G and 100M, one with no entries (a VL change) is accepted."""
     c = ResvCase("tx_lead_100m", "lead above 65,535 ns at 100 Mbit/s")
     cc = 400000
     setup(c, "100M", cc, 130000)
