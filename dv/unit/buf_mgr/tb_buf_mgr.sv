@@ -141,11 +141,26 @@ module tb_buf_mgr;
 
   buf_model m = new();
   int unsigned cyc;
-  // TT pop latency: a pop held for settles waits at most NUM_CH + 1 of them (buffer section),
-  // each about 13 cycles, plus the answer; pops near a swap pulse are not judged
-  localparam int POP_LAT_MAX = 2 + (NUM_CH + 1) * 13 + 4;
+  // TT pop latency from the request: a pop held for settles waits at most NUM_CH + 1 of them,
+  // each at most SETTLE_MAX = 17 + NUM_CH cycles (units/buf.rst), plus the answer; requests
+  // that meet a swap or an epoch step (armed or target change) are not judged
+  localparam int SPEC_SETTLE_MAX = 17 + NUM_CH;
+  localparam int POP_LAT_MAX = 2 + (NUM_CH + 1) * SPEC_SETTLE_MAX + 4;
+  // dmin, the 92-byte time at 10G / 1G / 100M (units/sched.rst), in core cycles rounded up:
+  // the scheduler pops once per dispatch entry, entries of a channel at least dmin apart
+  localparam int DMIN_CYC[3] = '{37, 368, 3680};
   int unsigned pop_at[NUM_CH][$];
   int unsigned pop_lat_max, pop_lat_n, last_swap;
+  bit pop_req_open[NUM_CH];
+  int unsigned init_until;  // the ring RAMs clear after reset: pops until then are not judged
+  int unsigned pop_req_from[NUM_CH];
+  // TT pop rate: legal by default (one pop in flight, requests dmin apart per channel at
+  // pop_rate[ch]); +overrate pops at tt_pop_pct per cycle with two in flight
+  bit pop_overrate;
+  km_rate_e pop_rate[NUM_CH];
+  int unsigned pop_last[NUM_CH];
+  bit pop_any[NUM_CH];
+  km_bank_t bank_prev;
   int unsigned budget;
   int unsigned job_id;
 
@@ -660,7 +675,7 @@ module tb_buf_mgr;
       end else begin
         buf_frame f = pop_exp[ch].pop_front();
         int unsigned asked = pop_at[ch].pop_front();
-        if (asked > last_swap + 4) begin
+        if (asked > last_swap + 4 && asked > init_until) begin
           int unsigned lat = cyc - asked;
           pop_lat_n++;
           if (lat > pop_lat_max) pop_lat_max = lat;
@@ -695,11 +710,17 @@ module tb_buf_mgr;
         end
       end
     end
+    if (ttpop_vld[ch] && !pop_req_open[ch]) begin
+      pop_req_open[ch] = 1;
+      pop_req_from[ch] = cyc;
+    end
     if (ttpop_vld[ch] && ttpop_rdy[ch]) begin
       pop_exp[ch].push_back(m.tt_pop(ch, int'(ttpop[ch].vl), ttpop[ch].nb));
-      pop_at[ch].push_back(cyc);
+      pop_at[ch].push_back(pop_req_from[ch]);
+      pop_req_open[ch] = 0;
     end
-    if (bank.swap) last_swap = cyc;
+    if (bank.swap || bank.armed != bank_prev.armed || bank.target_cc != bank_prev.target_cc)
+      last_swap = cyc;
 
     if (cmd_vld[ch] && cmd_rdy[ch]) begin
       buf_frame f = null;
@@ -878,7 +899,9 @@ module tb_buf_mgr;
   function automatic void drive_sched(int ch);
     if (!(ttpop_vld[ch] && !ttpop_rdy[ch])) begin
       ttpop_vld_d[ch] = 1'b0;
-      if (pop_exp[ch].size() < 2) begin
+      if (pop_overrate ? pop_exp[ch].size() < 2 :
+          (pop_exp[ch].size() == 0 && !(ttpop_vld[ch] && ttpop_rdy[ch]) &&
+           (!pop_any[ch] || cyc - pop_last[ch] >= DMIN_CYC[pop_rate[ch]]))) begin
         int v = -1;
         bit nb = 0;
         if (pop_reqs[ch].size() > 0) begin
@@ -894,6 +917,8 @@ module tb_buf_mgr;
           ttpop_vld_d[ch] = 1'b1;
           ttpop_d[ch].vl  = km_vl_idx_t'(v);
           ttpop_d[ch].nb  = nb;
+          pop_last[ch]    = cyc;
+          pop_any[ch]     = 1;
         end
       end
     end
@@ -1275,6 +1300,9 @@ module tb_buf_mgr;
     for (int ch = 0; ch < NUM_CH; ch++) begin
       pop_exp[ch].delete();
       pop_at[ch].delete();
+      pop_req_open[ch] = 0;
+      pop_any[ch] = 0;
+      init_until = cyc + INIT_CYCLES;
       staged[ch].delete();
       strm[ch].delete();
       strm_beat[ch] = 0;
@@ -1317,6 +1345,48 @@ module tb_buf_mgr;
     prev_ch_en = regs.ch_en;
   endfunction
 
+  // ---------------------------------------------------------------- settle monitor
+  // Settle length and each ring probe's wait, with the ring operations that went ahead of it
+  int unsigned settle_len, settle_len_max, settle_n, probe_wait_max;
+  int unsigned probe_wait[NUM_CH];
+  int probe_ops[NUM_CH][4];  // pop, push, flush, release-buffer cycles while the probe waits
+  bit probe_report;
+
+  always @(posedge clk) begin
+    if (!rst_n || !u_dut.u_settle.st_busy) begin
+      if (settle_len > 0) settle_n++;
+      settle_len = 0;
+    end else begin
+      settle_len++;
+      if (settle_len > settle_len_max) settle_len_max = settle_len;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_probe_mon
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        probe_wait[c] = 0;
+      end else if (u_dut.stl_vld[c] && u_dut.stl_req[c].probe) begin
+        if (probe_wait[c] == 0) for (int k = 0; k < 4; k++) probe_ops[c][k] = 0;
+        probe_wait[c]++;
+        if (u_dut.g_ch[c].u_txq.ttpop_rdy_o) probe_ops[c][0]++;
+        if (u_dut.g_ch[c].u_txq.ring_issue && u_dut.g_ch[c].u_txq.ring_push_tt &&
+            !u_dut.g_ch[c].u_txq.ring_pop_req)
+          probe_ops[c][1]++;
+        if (u_dut.g_ch[c].u_txq.flush_rdy_o) probe_ops[c][2]++;
+        if (u_dut.g_ch[c].u_txq.rrel_cnt_q != '0) probe_ops[c][3]++;
+        if (u_dut.stl_rdy[c]) begin
+          if (probe_wait[c] > probe_wait_max) probe_wait_max = probe_wait[c];
+          if (probe_wait[c] > 4 && probe_report)
+            $display("  cycle %0d ch%0d settle probe waited %0d cycles: %0d pops, %0d pushes, %0d flushes issued ahead, release buffer busy %0d cycles",
+                     cyc, c, probe_wait[c], probe_ops[c][0], probe_ops[c][1], probe_ops[c][2],
+                     probe_ops[c][3]);
+          probe_wait[c] = 0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- the cycle
   always @(posedge clk) begin
     cyc++;
@@ -1340,6 +1410,7 @@ module tb_buf_mgr;
       observe_stats();
       observe_settle_rr();
       for (int ch = 0; ch < NUM_CH; ch++) observe_sched(ch);
+      bank_prev = bank;
       observe_shaper();
       observe_host_tx();
       observe_rx();
@@ -2330,12 +2401,21 @@ module tb_buf_mgr;
     #1 rst_n = 1'b0;  // an edge for the asynchronous reset flops
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("trace_ch=%d", m.trace_ch));
-    if (!$value$plusargs("budget=%d", budget)) budget = 600000;
+    if (!$value$plusargs("budget=%d", budget)) budget = 1000000;
+    pop_overrate = $test$plusargs("overrate");
+    probe_report = !$test$plusargs("no_probe_report");
+    begin
+      int r = 0;
+      void'($value$plusargs("pop_rate=%d", r));
+      for (int ch = 0; ch < NUM_CH; ch++) pop_rate[ch] = km_rate_e'(r);
+    end
     void'($urandom(seed));
     regs = base_regs();
     bank = '0;
     default_knobs();
-    $display("km_buf_mgr bench, %s configuration, seed %0d", CFG_NAME, seed);
+    $display("km_buf_mgr bench, %s configuration, seed %0d, TT pops %s", CFG_NAME, seed,
+             pop_overrate ? "over the dispatch rate" : $sformatf(
+             "at most one per dmin (%0d cycles)", DMIN_CYC[pop_rate[0]]));
     cycles(8);
     rst_n = 1'b1;
     cycles(INIT_CYCLES);
@@ -2359,6 +2439,9 @@ module tb_buf_mgr;
     check_coverage();
     $display("MEASURED ttpop_latency_max = %0d cycles (bound %0d) over %0d pops", pop_lat_max,
              POP_LAT_MAX, pop_lat_n);
+    $display("MEASURED settle_cycles_max = %0d cycles (SETTLE_MAX %0d) over %0d settles",
+             settle_len_max, SPEC_SETTLE_MAX, settle_n);
+    $display("MEASURED settle_probe_wait_max = %0d cycles", probe_wait_max);
     $display("%0d cycles, %0d errors", cyc, m.errors);
     if (m.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", m.errors);
