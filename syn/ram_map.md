@@ -16,38 +16,22 @@ edge returns the old word; folded tilings never put a read and a write of one ro
 
 | instance | kind | words × bits | macro | fold | rows × cols | macros | µm² | flops µm² |
 |---|---|---|---|---|---|---|---|---|
-| g_ch[0].u_ingress.u_acc.u_close_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_acc.u_open_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_acc.u_vl_ram | 1r1w | 64 × 6 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 240 |
+| g_ch[0].u_ingress.u_acc.u_acc_ram | 1r1w | 64 × 70 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 2800 |
 | g_ch[0].u_ingress.u_check.u_state_ram | 1r1w | 64 × 64 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 2560 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_bag_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_flags_ram | 1r1w | 64 × 21 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 840 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_jit_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_size_ram | 1r1w | 64 × 19 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 760 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_bag_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_flags_ram | 1r1w | 64 × 21 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 840 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_jit_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_size_ram | 1r1w | 64 × 19 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 760 |
-| g_ch[0].u_tt_sched.u_walk.u_info_ram | 1p | 64 × 12 | fakeram_64x20 | 1 | 1 × 1 | 1 | 141 | 480 |
-| g_ch[0].u_tt_sched.u_walk.u_off_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
-| g_ch[0].u_tt_sched.u_walk.u_pre_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
-| g_ch[0].u_tt_sched.u_walk.u_res_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
-| g_ch[1].u_ingress.u_acc.u_close_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_acc.u_open_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_acc.u_vl_ram | 1r1w | 64 × 6 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 240 |
+| g_ch[0].u_ingress.u_vlt_rsp.g_ram.u_ram | 1r1w | 1 × 208 | flops | – | – | – | – | 130 |
+| g_ch[0].u_ingress.u_wr.u_beat_fifo.g_ram.u_ram | 1r1w | 30 × 71 | fakeregfile_32x46 | 1 | 1 × 2 | 2 | 419 | 1331 |
+| g_ch[0].u_ingress.u_wr.u_desc_fifo.g_ram.u_ram | 1r1w | 2 × 118 | flops | – | – | – | – | 147 |
+| g_ch[0].u_ingress.u_wr.u_verdict_fifo.g_ram.u_ram | 1r1w | 2 × 112 | flops | – | – | – | – | 140 |
+| g_ch[0].u_tt_sched.u_launch.u_fifo.g_ram.u_ram | 1r1w | 2 × 42 | flops | – | – | – | – | 52 |
+| g_ch[0].u_tt_sched.u_walk.u_ent_ram | 1r1w | 64 × 108 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4320 |
+| g_ch[1].u_ingress.u_acc.u_acc_ram | 1r1w | 64 × 70 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 2800 |
 | g_ch[1].u_ingress.u_check.u_state_ram | 1r1w | 64 × 64 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 2560 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_bag_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_flags_ram | 1r1w | 64 × 21 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 840 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_jit_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_size_ram | 1r1w | 64 × 19 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 760 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_bag_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_flags_ram | 1r1w | 64 × 21 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 840 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_jit_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_size_ram | 1r1w | 64 × 19 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 760 |
-| g_ch[1].u_tt_sched.u_walk.u_info_ram | 1p | 64 × 12 | fakeram_64x20 | 1 | 1 × 1 | 1 | 141 | 480 |
-| g_ch[1].u_tt_sched.u_walk.u_off_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
-| g_ch[1].u_tt_sched.u_walk.u_pre_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
-| g_ch[1].u_tt_sched.u_walk.u_res_ram | 1p | 64 × 32 | fakeram_64x20 | 1 | 1 × 2 | 2 | 283 | 1280 |
+| g_ch[1].u_ingress.u_vlt_rsp.g_ram.u_ram | 1r1w | 1 × 208 | flops | – | – | – | – | 130 |
+| g_ch[1].u_ingress.u_wr.u_beat_fifo.g_ram.u_ram | 1r1w | 30 × 71 | fakeregfile_32x46 | 1 | 1 × 2 | 2 | 419 | 1331 |
+| g_ch[1].u_ingress.u_wr.u_desc_fifo.g_ram.u_ram | 1r1w | 2 × 118 | flops | – | – | – | – | 147 |
+| g_ch[1].u_ingress.u_wr.u_verdict_fifo.g_ram.u_ram | 1r1w | 2 × 112 | flops | – | – | – | – | 140 |
+| g_ch[1].u_tt_sched.u_launch.u_fifo.g_ram.u_ram | 1r1w | 2 × 42 | flops | – | – | – | – | 52 |
+| g_ch[1].u_tt_sched.u_walk.u_ent_ram | 1r1w | 64 × 108 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4320 |
 | u_buf_mgr.g_ch[0].u_txq.u_lq.u_qlink_ram | 1r1w | 256 × 19 | fakeregfile_128x64 | 2 | 1 × 1 | 1 | 464 | 3040 |
 | u_buf_mgr.g_ch[0].u_txq.u_ring_ram | 1r1w | 64 × 53 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 2120 |
 | u_buf_mgr.g_ch[1].u_txq.u_lq.u_qlink_ram | 1r1w | 256 × 19 | fakeregfile_128x64 | 2 | 1 × 1 | 1 | 464 | 3040 |
@@ -57,79 +41,58 @@ edge returns the old word; folded tilings never put a read and a write of one ro
 | u_buf_mgr.u_rxq.u_lq.u_qlink_ram | 1r1w | 256 × 101 | fakeregfile_128x64 | 1 | 2 × 2 | 4 | 1858 | 16160 |
 | u_buf_mgr.u_sram.g_bank[0].u_ram | 1p | 256 × 256 | fakeram7_256x256 | 1 | 1 × 1 | 1 | 3278 | 40960 |
 | u_buf_mgr.u_sram.g_bank[1].u_ram | 1p | 256 × 256 | fakeram7_256x256 | 1 | 1 × 1 | 1 | 3278 | 40960 |
-| u_buf_mgr.u_vltab.g_bank[0].g_word[0].u_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| u_buf_mgr.u_vltab.g_bank[0].g_word[1].u_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| u_buf_mgr.u_vltab.g_bank[1].g_word[0].u_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| u_buf_mgr.u_vltab.g_bank[1].g_word[1].u_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
 | u_buf_mgr.u_vltab.u_sn_ram | 1r1w | 64 × 8 | fakeregfile_32x46 | 2 | 1 × 1 | 1 | 209 | 320 |
+| u_buf_mgr.u_vltab.u_vl_ram | 1r1w | 64 × 128 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 5120 |
+| u_ing_vltab.g_bank[0].u_ram | 1r1w | 64 × 104 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4160 |
+| u_ing_vltab.g_bank[1].u_ram | 1r1w | 64 × 104 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4160 |
 | u_rc_shaper.u_cdesc_ram | 1r1w | 256 × 17 | fakeregfile_128x64 | 2 | 1 × 1 | 1 | 464 | 2720 |
 | u_rc_shaper.u_link_ram | 1r1w | 256 × 8 | fakeregfile_64x64 | 4 | 1 × 1 | 1 | 395 | 1280 |
-| u_rc_shaper.u_pace_ram | 1r1w | 64 × 41 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1640 |
+| u_rc_shaper.u_out.u_fifo.g_ram.u_ram | 1r1w | 2 × 32 | flops | – | – | – | – | 40 |
+| u_rc_shaper.u_state_ram | 1r1w | 64 × 105 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4200 |
 | u_rc_shaper.u_tbl.u_bag_ram | 1p | 128 × 32 | fakeregfile_64x64 | 2 | 1 × 1 | 1 | 395 | 2560 |
 | u_rc_shaper.u_tbl.u_depth_ram | 1p | 128 × 8 | fakeregfile_32x46 | 4 | 1 × 1 | 1 | 209 | 640 |
-| u_rc_shaper.u_vlq_ram | 1r1w | 64 × 64 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 2560 |
+| u_redundancy.u_out_fifo.g_ram.u_ram | 1r1w | 6 × 119 | flops | – | – | – | – | 446 |
 | u_redundancy.u_state_ram | 1r1w | 64 × 105 | fakeregfile_64x64 | 1 | 1 × 2 | 2 | 791 | 4200 |
-| u_redundancy.u_vltab.g_bank[0].u_skew_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
-| u_redundancy.u_vltab.g_bank[1].u_skew_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
+| u_redundancy.u_vltab.u_skew_ram | 1r1w | 64 × 64 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 2560 |
 | u_stats.u_port.u_evt_ram | 1r1w | 64 × 32 | fakeregfile_64x64 | 1 | 1 × 1 | 1 | 395 | 1280 |
 | u_stats.u_port.u_oct_ram | 1r1w | 4 × 64 | flops | – | – | – | – | 160 |
+| u_stats.u_vl.g_src[0].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 10 | flops | – | – | – | – | 37 |
+| u_stats.u_vl.g_src[1].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 10 | flops | – | – | – | – | 37 |
+| u_stats.u_vl.g_src[2].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 10 | flops | – | – | – | – | 37 |
+| u_stats.u_vl.g_src[3].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 10 | flops | – | – | – | – | 37 |
 | u_stats.u_vl.u_ram | 1p | 576 × 32 | fakeregfile_128x64 | 2 | 3 × 1 | 3 | 1394 | 11520 |
 | u_sync_engine.u_log.u_log_ram | 1r1w | 16 × 128 | fakeregfile_32x46 | 1 | 1 × 3 | 3 | 628 | 1280 |
 
-59 instances, 73 macros, 29,096 µm² with halo; 256 bits in flops.
+46 instances, 50 macros, 24,687 µm² with halo; 2,778 bits in flops.
 
 ## flight
 
 | instance | kind | words × bits | macro | fold | rows × cols | macros | µm² | flops µm² |
 |---|---|---|---|---|---|---|---|---|
-| g_ch[0].u_ingress.u_acc.u_close_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[0].u_ingress.u_acc.u_open_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[0].u_ingress.u_acc.u_vl_ram | 1r1w | 512 × 10 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 3200 |
+| g_ch[0].u_ingress.u_acc.u_acc_ram | 1r1w | 512 × 74 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 23680 |
 | g_ch[0].u_ingress.u_check.u_state_ram | 1r1w | 1024 × 64 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 40960 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[0].u_ingress.u_vltab.g_bank[0].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[0].u_ingress.u_vltab.g_bank[1].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[0].u_tt_sched.u_walk.u_info_ram | 1p | 512 × 16 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 5120 |
-| g_ch[0].u_tt_sched.u_walk.u_off_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[0].u_tt_sched.u_walk.u_pre_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[0].u_tt_sched.u_walk.u_res_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[1].u_ingress.u_acc.u_close_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[1].u_ingress.u_acc.u_open_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[1].u_ingress.u_acc.u_vl_ram | 1r1w | 512 × 10 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 3200 |
+| g_ch[0].u_ingress.u_vlt_rsp.g_ram.u_ram | 1r1w | 1 × 208 | flops | – | – | – | – | 130 |
+| g_ch[0].u_ingress.u_wr.u_beat_fifo.g_ram.u_ram | 1r1w | 30 × 71 | fakeregfile_32x46 | 1 | 1 × 2 | 2 | 419 | 1331 |
+| g_ch[0].u_ingress.u_wr.u_desc_fifo.g_ram.u_ram | 1r1w | 2 × 126 | flops | – | – | – | – | 157 |
+| g_ch[0].u_ingress.u_wr.u_verdict_fifo.g_ram.u_ram | 1r1w | 2 × 116 | flops | – | – | – | – | 145 |
+| g_ch[0].u_tt_sched.u_launch.u_fifo.g_ram.u_ram | 1r1w | 2 × 42 | flops | – | – | – | – | 52 |
+| g_ch[0].u_tt_sched.u_walk.u_ent_ram | 1r1w | 512 × 112 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 35840 |
+| g_ch[1].u_ingress.u_acc.u_acc_ram | 1r1w | 512 × 74 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 23680 |
 | g_ch[1].u_ingress.u_check.u_state_ram | 1r1w | 1024 × 64 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 40960 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[1].u_ingress.u_vltab.g_bank[0].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[1].u_ingress.u_vltab.g_bank[1].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[1].u_tt_sched.u_walk.u_info_ram | 1p | 512 × 16 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 5120 |
-| g_ch[1].u_tt_sched.u_walk.u_off_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[1].u_tt_sched.u_walk.u_pre_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[1].u_tt_sched.u_walk.u_res_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[2].u_ingress.u_acc.u_close_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[2].u_ingress.u_acc.u_open_ram | 1r1w | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[2].u_ingress.u_acc.u_vl_ram | 1r1w | 512 × 10 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 3200 |
+| g_ch[1].u_ingress.u_vlt_rsp.g_ram.u_ram | 1r1w | 1 × 208 | flops | – | – | – | – | 130 |
+| g_ch[1].u_ingress.u_wr.u_beat_fifo.g_ram.u_ram | 1r1w | 30 × 71 | fakeregfile_32x46 | 1 | 1 × 2 | 2 | 419 | 1331 |
+| g_ch[1].u_ingress.u_wr.u_desc_fifo.g_ram.u_ram | 1r1w | 2 × 126 | flops | – | – | – | – | 157 |
+| g_ch[1].u_ingress.u_wr.u_verdict_fifo.g_ram.u_ram | 1r1w | 2 × 116 | flops | – | – | – | – | 145 |
+| g_ch[1].u_tt_sched.u_launch.u_fifo.g_ram.u_ram | 1r1w | 2 × 42 | flops | – | – | – | – | 52 |
+| g_ch[1].u_tt_sched.u_walk.u_ent_ram | 1r1w | 512 × 112 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 35840 |
+| g_ch[2].u_ingress.u_acc.u_acc_ram | 1r1w | 512 × 74 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 23680 |
 | g_ch[2].u_ingress.u_check.u_state_ram | 1r1w | 1024 × 64 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 40960 |
-| g_ch[2].u_ingress.u_vltab.g_bank[0].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[2].u_ingress.u_vltab.g_bank[0].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[2].u_ingress.u_vltab.g_bank[0].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[2].u_ingress.u_vltab.g_bank[0].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[2].u_ingress.u_vltab.g_bank[1].u_bag_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[2].u_ingress.u_vltab.g_bank[1].u_flags_ram | 1r1w | 1024 × 21 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 13440 |
-| g_ch[2].u_ingress.u_vltab.g_bank[1].u_jit_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| g_ch[2].u_ingress.u_vltab.g_bank[1].u_size_ram | 1r1w | 1024 × 19 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 12160 |
-| g_ch[2].u_tt_sched.u_walk.u_info_ram | 1p | 512 × 16 | fakeregfile_128x64 | 4 | 1 × 1 | 1 | 464 | 5120 |
-| g_ch[2].u_tt_sched.u_walk.u_off_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[2].u_tt_sched.u_walk.u_pre_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
-| g_ch[2].u_tt_sched.u_walk.u_res_ram | 1p | 512 × 32 | fakeregfile_128x64 | 2 | 2 × 1 | 2 | 929 | 10240 |
+| g_ch[2].u_ingress.u_vlt_rsp.g_ram.u_ram | 1r1w | 1 × 208 | flops | – | – | – | – | 130 |
+| g_ch[2].u_ingress.u_wr.u_beat_fifo.g_ram.u_ram | 1r1w | 30 × 71 | fakeregfile_32x46 | 1 | 1 × 2 | 2 | 419 | 1331 |
+| g_ch[2].u_ingress.u_wr.u_desc_fifo.g_ram.u_ram | 1r1w | 2 × 126 | flops | – | – | – | – | 157 |
+| g_ch[2].u_ingress.u_wr.u_verdict_fifo.g_ram.u_ram | 1r1w | 2 × 116 | flops | – | – | – | – | 145 |
+| g_ch[2].u_tt_sched.u_launch.u_fifo.g_ram.u_ram | 1r1w | 2 × 42 | flops | – | – | – | – | 52 |
+| g_ch[2].u_tt_sched.u_walk.u_ent_ram | 1r1w | 512 × 112 | fakeregfile_128x64 | 1 | 4 × 2 | 8 | 3717 | 35840 |
 | u_buf_mgr.g_ch[0].u_txq.u_lq.u_qlink_ram | 1r1w | 4096 × 23 | fakeregfile_128x64 | 2 | 16 × 1 | 16 | 7435 | 58880 |
 | u_buf_mgr.g_ch[0].u_txq.u_ring_ram | 1r1w | 1024 × 63 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 40320 |
 | u_buf_mgr.g_ch[1].u_txq.u_lq.u_qlink_ram | 1r1w | 4096 × 23 | fakeregfile_128x64 | 2 | 16 × 1 | 16 | 7435 | 58880 |
@@ -141,23 +104,27 @@ edge returns the old word; folded tilings never put a read and a write of one ro
 | u_buf_mgr.u_rxq.u_lq.u_qlink_ram | 1r1w | 4096 × 105 | fakeregfile_128x64 | 1 | 32 × 2 | 64 | 29743 | 268800 |
 | u_buf_mgr.u_sram.g_bank[0].u_ram | 1p | 4096 × 256 | fakeram7_256x256 | 1 | 16 × 1 | 16 | 52448 | 655360 |
 | u_buf_mgr.u_sram.g_bank[1].u_ram | 1p | 4096 × 256 | fakeram7_256x256 | 1 | 16 × 1 | 16 | 52448 | 655360 |
-| u_buf_mgr.u_vltab.g_bank[0].g_word[0].u_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| u_buf_mgr.u_vltab.g_bank[0].g_word[1].u_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| u_buf_mgr.u_vltab.g_bank[1].g_word[0].u_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| u_buf_mgr.u_vltab.g_bank[1].g_word[1].u_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
 | u_buf_mgr.u_vltab.u_sn_ram | 1r1w | 1024 × 8 | fakeregfile_128x64 | 8 | 1 × 1 | 1 | 464 | 5120 |
+| u_buf_mgr.u_vltab.u_vl_ram | 1r1w | 1024 × 128 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 81920 |
+| u_ing_vltab.g_bank[0].u_ram | 1r1w | 1024 × 104 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 66560 |
+| u_ing_vltab.g_bank[1].u_ram | 1r1w | 1024 × 104 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 66560 |
 | u_rc_shaper.u_cdesc_ram | 1r1w | 4096 × 18 | fakeregfile_128x64 | 2 | 16 × 1 | 16 | 7435 | 46080 |
 | u_rc_shaper.u_link_ram | 1r1w | 4096 × 12 | fakeregfile_128x64 | 4 | 8 × 1 | 8 | 3717 | 30720 |
-| u_rc_shaper.u_pace_ram | 1r1w | 1024 × 41 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 26240 |
+| u_rc_shaper.u_out.u_fifo.g_ram.u_ram | 1r1w | 2 × 41 | flops | – | – | – | – | 51 |
+| u_rc_shaper.u_state_ram | 1r1w | 1024 × 113 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 72320 |
 | u_rc_shaper.u_tbl.u_bag_ram | 1p | 2048 × 32 | fakeregfile_128x64 | 2 | 8 × 1 | 8 | 3717 | 40960 |
 | u_rc_shaper.u_tbl.u_depth_ram | 1p | 2048 × 8 | fakeregfile_128x64 | 8 | 2 × 1 | 2 | 929 | 10240 |
-| u_rc_shaper.u_vlq_ram | 1r1w | 1024 × 72 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 46080 |
+| u_redundancy.u_out_fifo.g_ram.u_ram | 1r1w | 6 × 127 | flops | – | – | – | – | 476 |
 | u_redundancy.u_state_ram | 1r1w | 1024 × 105 | fakeregfile_128x64 | 1 | 8 × 2 | 16 | 7435 | 67200 |
-| u_redundancy.u_vltab.g_bank[0].u_skew_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
-| u_redundancy.u_vltab.g_bank[1].u_skew_ram | 1r1w | 1024 × 32 | fakeregfile_128x64 | 2 | 4 × 1 | 4 | 1858 | 20480 |
+| u_redundancy.u_vltab.u_skew_ram | 1r1w | 1024 × 64 | fakeregfile_128x64 | 1 | 8 × 1 | 8 | 3717 | 40960 |
 | u_stats.u_port.u_evt_ram | 1r1w | 96 × 32 | fakeregfile_64x64 | 2 | 1 × 1 | 1 | 395 | 1920 |
 | u_stats.u_port.u_oct_ram | 1r1w | 6 × 64 | flops | – | – | – | – | 240 |
+| u_stats.u_vl.g_src[0].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 14 | flops | – | – | – | – | 52 |
+| u_stats.u_vl.g_src[1].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 14 | flops | – | – | – | – | 52 |
+| u_stats.u_vl.g_src[2].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 14 | flops | – | – | – | – | 52 |
+| u_stats.u_vl.g_src[3].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 14 | flops | – | – | – | – | 52 |
+| u_stats.u_vl.g_src[4].u_evq.u_fifo.g_ram.u_ram | 1r1w | 6 × 14 | flops | – | – | – | – | 52 |
 | u_stats.u_vl.u_ram | 1p | 9216 × 32 | fakeregfile_128x64 | 2 | 36 × 1 | 36 | 16730 | 184320 |
 | u_sync_engine.u_log.u_log_ram | 1r1w | 16 × 128 | fakeregfile_32x46 | 1 | 1 × 3 | 3 | 628 | 1280 |
 
-77 instances, 503 macros, 322,895 µm² with halo; 384 bits in flops.
+57 instances, 449 macros, 296,300 µm² with halo; 3,976 bits in flops.
