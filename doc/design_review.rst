@@ -411,7 +411,7 @@ three rates. Each row is built as fixed unless it says otherwise.
        12,380 / 123,692 ns. MAX_FRAME is the transmit MAC's limit (tag included).
        Replaced: with free-by guards the walk's entry carries the free-by time of every later
        entry, so no lower-frame guard depends on LEAD, and the rule forced LEAD above 100 µs
-       cycles at 100M. Code 16 now takes LEAD below the pipeline minimum (126 / 240 / 1,392 ns)
+       cycles at 100M. Code 16 now takes LEAD below the pipeline minimum (126 / 240 / 1,392 ns; now 228 / 342 / 1,494)
        or at or above the cycle length (``units/sched.rst``).
      - tb_tx_lead_short, tb_tx_lead_edge, tb_tx_lead_edge_1g, tb_tx_lead_cycle,
        tb_tx_lead_commit, tb_tx_lead_100m (130 µs accepted in a 400 µs cycle)

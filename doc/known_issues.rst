@@ -281,7 +281,7 @@ Weaknesses
 * ``km_tt_sched``: a lower frame that fitted its RESERVE guard at its start is not cut if the
   guard later moves earlier (a PCF counted in front of it, an entry of the other bank); the
   RESERVE frame can then start late by that move (counted ``tt_late``).
-* Commit code 16: the LEAD minimum (126 / 240 / 1,392 ns) leaves out ``PATH_LAT`` and a filled
+* Commit code 16: the LEAD minimum (bench 228 / 342 / 1,494 ns) leaves out ``PATH_LAT`` and a filled
   PHY FIFO, which the commit check does not see; a LEAD that passes can still make held frames
   late on a long MAC-to-pin path.
 * ``km_tt_sched``: a PCF that waits for the line launches at the projected line end, so the wait

@@ -384,8 +384,8 @@ tb_tx_bag_commit    bench 1G    RC BAG 1 ms, frame at 0, commit at 0.1 ms to   B
 tb_tx_lead_100m     bench 100M  lead 130 us in a 400 us cycle: a TT frame      lead
                                 written 100 us before its dispatch waits a
                                 cycle; commit accepted
-tb_tx_lead_short    bench 10G   lead 125 ns, under every rate's minimum (126,  lead
-                                240, 1,392 ns): entries on ch1 at 10G, 1G,
+tb_tx_lead_short    bench 10G   lead 227 ns, under every rate's minimum (228,  lead
+                                342, 1,494 ns): entries on ch1 at 10G, 1G,
                                 100M refused (code 16, ch1); no entries
                                 accepted
 tb_tx_lead_edge     bench 1G    lead 1,391 ns: ch1 to 100M refused (code 16),  lead
@@ -444,7 +444,8 @@ rate change), which must start at dispatch + 0.2 ns within a cycle (25-34 a pass
 ns); its upper projection adds line times in whole ns, as line_free does (without, seeds 2 and
 3 failed on a 10G push 4-5 ns ahead of it after a chain of lower frames).
 
-Code 16 now takes LEAD below the rate's pipeline minimum (126, 240, 1,392 ns) or not below the
+Code 16 now takes LEAD below the rate's pipeline minimum (then 126, 240, 1,392 ns; 228, 342, 1,494
+ns since the settle bound SETTLE_MAX) or not below the
 cycle length, so the commit cases are back at the LEAD and COMMIT_LEAD they had before the
 longest-frame rule (LEAD 2 us, the reset value; tb_phy_dead_tx COMMIT_LEAD 60 us, its first
 commit 120 us ahead). On the design before the change tb_tx_lead_short passed its commit
