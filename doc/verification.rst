@@ -388,9 +388,9 @@ tb_tx_lead_short    bench 10G   lead 227 ns, under every rate's minimum (228,  l
                                 342, 1,494 ns): entries on ch1 at 10G, 1G,
                                 100M refused (code 16, ch1); no entries
                                 accepted
-tb_tx_lead_edge     bench 1G    lead 1,391 ns: ch1 to 100M refused (code 16),  lead
+tb_tx_lead_edge     bench 1G    lead 1,493 ns: ch1 to 100M refused (code 16),  lead
                                 at 1G accepted
-tb_tx_lead_edge_1g  bench 10G   lead 239 ns: ch1 to 1G refused (code 16), at   lead
+tb_tx_lead_edge_1g  bench 10G   lead 341 ns: ch1 to 1G refused (code 16), at   lead
                                 10G accepted
 tb_tx_lead_cycle    bench 1G    lead 20 us = IC_DUR 10 us << CC_LOG2 1: a      lead
                                 commit with entries refused (code 16, ch0)
