@@ -177,6 +177,56 @@ the stale output held (6,665 of 19,115 stale cycles equal to the last read), the
 ignored, or a blocking write. Each macro-mapped RAM of the bench is written and read in at
 least one of the three tests; what they do not exercise is in the known issues.
 
+Gate level
+----------
+
+Two targets outside CI take the bench netlist of ``make synth CFG=bench`` (the flow's
+``1_2_yosys.v``, or Verilog written by OpenROAD from ``1_synth.odb``; ``GATE_NETLIST=<file>``
+names another) with the ASAP7 cell models read from the flow's platform folder and the macro
+models of ``dv/macro``. Without a netlist both fail.
+
+=============  ==========================================================================
+target         what
+=============  ==========================================================================
+gate_test      Verilator, ``km_tb_top`` and the C model as ``tb_run`` builds them, on
+               tb_be_loop's case (``+seed=11``, ``+km_macro_random``); ``km_gate_top.sv``
+               stands in for km_top around the netlist (module renamed ``km_top_netlist``)
+gate_x         Icarus, no DPI: ``km_gate_x.sv`` drives every input idle, starts every flop
+               X (nothing forced), holds rst_n low 400 ns (10 MII cycles: two-flop
+               synchronizers plus margin), then checks every core cycle from the first
+               after release to the 800th that each control output is 0 or 1, and prints
+               each one that is not
+=============  ==========================================================================
+
+gate_x's control outputs: ``wb_ack_o``, ``wb_err_o``, ``wb_stall_o``, ``irq_o``, the three
+``avst_tx_*_ready_o``, the ``avst_rx_*_valid_o``, ``_sop_o`` and ``_eop_o``, ``xgmii_txc_o``
+with the ``xgmii_txd_o`` byte of every lane it marks as control (idle, start, terminate),
+``gmii_tx_en_o``, ``gmii_tx_er_o``, ``mii_tx_en_o``, ``mii_tx_er_o``. Data, counted but not
+failed: ``wb_dat_o`` (qualified by ack), the ``avst_rx_*`` data, empty, channel, vl and ts
+(qualified by valid), XGMII data lanes, ``gmii_txd_o`` and ``mii_txd_o`` (qualified by tx_en).
+Icarus does not parse the macro models' concurrent assertions, so ``dv/gate/icarus_models.py``
+runs copies in which each is the same check as an immediate one; its ``ERROR`` fails the run.
+
+The testbench probes km_top's ``time_all_time`` (local time, cycle counters), ``host_all_bank``
+(commit swaps) and the table bus (``+tbus_mon``). A flattened netlist keeps none of them by
+name: ``dv/gate/probes.py`` looks for each bit under the names the flow may give it (the km_top
+net, the driving unit's output port, the time base's registers; a flop's Q as the inverse of its
+QN) and ties the rest to 0. With every ``ns`` bit found the test runs with the time probe;
+otherwise the testbench estimates local time from core cycles (free-running role, as in
+be_loop), and these checks do not run on the netlist: local time strictly increasing, the
+cycle-counter and swap checks (none in be_loop) and the table-bus latency monitor (off in
+be_loop). The RTL's bound checkers (``rtl/km_chk.f``) need RTL internals and are not built.
+``build/gate_test/probes.txt`` lists what was found.
+
+Runs at the first writing: no bench netlist existed, so neither target has run on it.
+``make gate_x GATE_UNIT=km_time_base`` (the unit synthesized alone by ``dv/gate/synth_unit.sh``
+with the same flow, 7,331 cells) passes: every output bit known from the second cycle after
+reset to the 400th (Icarus compile 2 s, 121 MB; run 6 s); with reset never asserted it fails,
+as it should. On that netlist a Q taken as the inverse of QN matched the output port in all 83
+flops that drive it. ``gate_test``'s stand-in and testbench build were run once with the RTL in
+place of the netlist (no probe found, time estimated): be_loop passes as ``tb_be_loop`` does
+(217 deliveries, 0 errors).
+
 RAM wrapper and FIFO unit benches
 ---------------------------------
 

@@ -22,28 +22,28 @@ module km_gate_x #(
   always #20.0 mii_clk = ~mii_clk;  // 25 MHz
 
   // ---------------------------------------------------------------- ports
-  wire  [           31:0] wb_dat;
-  wire                    wb_ack;
-  wire                    wb_err;
-  wire                    wb_stall;
-  wire                    irq;
-  wire  [            2:0] avst_tx_ready;  // tt, rc, be
-  wire  [            2:0] avst_rx_valid;
-  wire  [            2:0] avst_rx_sop;
-  wire  [            2:0] avst_rx_eop;
-  wire  [         3*64-1:0] avst_rx_data;
-  wire  [          3*3-1:0] avst_rx_empty;
-  wire  [          3*2-1:0] avst_rx_channel;
-  wire  [         3*16-1:0] avst_rx_vl;
-  wire  [         3*64-1:0] avst_rx_ts;
-  wire  [  NUM_CH*64-1:0] xgmii_txd;
-  wire  [   NUM_CH*8-1:0] xgmii_txc;
-  wire  [   NUM_CH*8-1:0] gmii_txd;
-  wire  [     NUM_CH-1:0] gmii_tx_en;
-  wire  [     NUM_CH-1:0] gmii_tx_er;
-  wire  [   NUM_CH*4-1:0] mii_txd;
-  wire  [     NUM_CH-1:0] mii_tx_en;
-  wire  [     NUM_CH-1:0] mii_tx_er;
+  wire [         31:0] wb_dat;
+  wire                 wb_ack;
+  wire                 wb_err;
+  wire                 wb_stall;
+  wire                 irq;
+  wire [          2:0] avst_tx_ready;  // tt, rc, be
+  wire [          2:0] avst_rx_valid;
+  wire [          2:0] avst_rx_sop;
+  wire [          2:0] avst_rx_eop;
+  wire [     3*64-1:0] avst_rx_data;
+  wire [      3*3-1:0] avst_rx_empty;
+  wire [      3*2-1:0] avst_rx_channel;
+  wire [     3*16-1:0] avst_rx_vl;
+  wire [     3*64-1:0] avst_rx_ts;
+  wire [NUM_CH*64-1:0] xgmii_txd;
+  wire [ NUM_CH*8-1:0] xgmii_txc;
+  wire [ NUM_CH*8-1:0] gmii_txd;
+  wire [   NUM_CH-1:0] gmii_tx_en;
+  wire [   NUM_CH-1:0] gmii_tx_er;
+  wire [ NUM_CH*4-1:0] mii_txd;
+  wire [   NUM_CH-1:0] mii_tx_en;
+  wire [   NUM_CH-1:0] mii_tx_er;
   localparam logic [63:0] XGMII_IDLE_D = {8{8'h07}};
 
   km_top u_dut (
@@ -140,16 +140,23 @@ module km_gate_x #(
   // (qualified by valid), XGMII data lanes (txc 0), gmii_txd and mii_txd (qualified by tx_en).
   localparam int NUM_CTRL = 11;
   string ctrl_name[NUM_CTRL] = '{
-      "wb_ack_o", "wb_err_o", "wb_stall_o", "irq_o", "avst_tx_{tt,rc,be}_ready_o",
-      "avst_rx_{tt,rc,be}_valid_o", "avst_rx_{tt,rc,be}_sop_o", "avst_rx_{tt,rc,be}_eop_o",
-      "xgmii_txc_o and control lanes of xgmii_txd_o", "gmii_tx_en_o, gmii_tx_er_o",
+      "wb_ack_o",
+      "wb_err_o",
+      "wb_stall_o",
+      "irq_o",
+      "avst_tx_{tt,rc,be}_ready_o",
+      "avst_rx_{tt,rc,be}_valid_o",
+      "avst_rx_{tt,rc,be}_sop_o",
+      "avst_rx_{tt,rc,be}_eop_o",
+      "xgmii_txc_o and control lanes of xgmii_txd_o",
+      "gmii_tx_en_o, gmii_tx_er_o",
       "mii_tx_en_o, mii_tx_er_o"
   };
 
   function automatic bit xgmii_ctrl_unknown();
     if ($isunknown(xgmii_txc)) return 1'b1;
     for (int lane = 0; lane < NUM_CH * 8; lane++)
-      if (xgmii_txc[lane] && $isunknown(xgmii_txd[8*lane+:8])) return 1'b1;
+    if (xgmii_txc[lane] && $isunknown(xgmii_txd[8*lane+:8])) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -186,7 +193,16 @@ module km_gate_x #(
   end
 
   wire data_x = $isunknown(
-      {wb_dat, avst_rx_data, avst_rx_empty, avst_rx_channel, avst_rx_vl, avst_rx_ts, gmii_txd, mii_txd}
+      {
+        wb_dat,
+        avst_rx_data,
+        avst_rx_empty,
+        avst_rx_channel,
+        avst_rx_vl,
+        avst_rx_ts,
+        gmii_txd,
+        mii_txd
+      }
   );
 
   // sampled every core cycle, faster than every other clock, so each output value is seen
@@ -200,8 +216,14 @@ module km_gate_x #(
         for (int i = 0; i < NUM_CTRL; i++) begin
           if (ctrl_x[i]) begin
             if (x_cycles[i] == 0)
-              $display("X: %s = %s at core cycle %0d after reset release", ctrl_name[i],
-                       ctrl_value(i), cycle);
+              $display(
+                  "X: %s = %s at core cycle %0d after reset release",
+                  ctrl_name[i],
+                  ctrl_value(
+                      i
+                  ),
+                  cycle
+              );
             x_cycles[i]++;
           end
         end
@@ -227,8 +249,11 @@ module km_gate_x #(
     $display("gate_x: data outputs with an unknown bit in %0d of %0d core cycles (not checked)",
              data_x_cycles, RUN_CYCLES - CHECK_FROM + 1);
     if (failed == 0)
-      $display("GATE X PASS: every control output known from core cycle %0d to %0d after reset",
-               CHECK_FROM, RUN_CYCLES);
+      $display(
+          "GATE X PASS: every control output known from core cycle %0d to %0d after reset",
+          CHECK_FROM,
+          RUN_CYCLES
+      );
     else $display("GATE X FAIL: %0d control outputs unknown", failed);
     $finish;
   end

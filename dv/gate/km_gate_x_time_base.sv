@@ -41,8 +41,11 @@ module km_gate_x_time_base;
     rst_n = 1'b1;
     repeat (RUN_CYCLES) @(negedge clk);
     if (bad_cycles == 0)
-      $display("GATE X PASS: km_time_base outputs known from cycle %0d to %0d after reset",
-               CHECK_FROM, RUN_CYCLES);
+      $display(
+          "GATE X PASS: km_time_base outputs known from cycle %0d to %0d after reset",
+          CHECK_FROM,
+          RUN_CYCLES
+      );
     else $display("GATE X FAIL: km_time_base outputs unknown in %0d cycles", bad_cycles);
     $finish;
   end

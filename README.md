@@ -95,6 +95,8 @@ make COVERAGE=0 mutants
 - `make pnr UNIT=<module>`: one unit of the bench configuration through the OpenROAD flow to a
   routed layout, timed at both corners with extracted parasitics; summary in
   `build/pnr_<module>/report.txt` (not part of CI).
+- `make gate_test`: the bench netlist of `make synth CFG=bench` under the top-level testbench in Verilator, tb_be_loop's case (not part of CI).
+- `make gate_x`: that netlist from X in Icarus, no DPI: every control output known after reset (not part of CI).
 
 ## Place and route
 
