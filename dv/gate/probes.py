@@ -26,17 +26,19 @@ TIME_FIELDS = {  # name: (lsb, width, register in km_time_base)
 }
 SIGNALS = {  # signal: (width, {field: (lsb, width, register or None)}); WHOLE: names of the whole signal
     "time_all_time": (TIME_W, TIME_FIELDS),
-    "host_all_bank": (36, {"transition": (0, 1, None), "swap": (1, 1, None),
-                           "target_cc": (2, 32, None), "armed": (34, 1, None),
-                           "active": (35, 1, None)}),
+    "host_all_bank": (36, {"transition": (0, 1, None),
+                           "swap": (1, 1, "u_host_if.u_commit.swap_q"),
+                           "target_cc": (2, 32, "u_host_if.u_commit.target_q"),
+                           "armed": (34, 1, None),
+                           "active": (35, 1, "u_host_if.u_commit.active_q")}),
     "host_all_tbus": (58, {"req": (0, 58, None)}),
     "sta_host_tbus": (36, {"rsp": (0, 36, None)}),
 }
 WHOLE = {
     "time_all_time": TIME_WHOLE,
-    "host_all_bank": ["host_all_bank", "u_host_if.host_all_bank_o"],
-    "host_all_tbus": ["host_all_tbus", "u_host_if.host_all_tbus_o",
-                      "u_host_if.u_host_ctl.host_all_tbus_o"],
+    "host_all_bank": ["host_all_bank", "u_host_if.host_all_bank_o", "u_host_if.u_commit.bank_o"],
+    "host_all_tbus": ["host_all_tbus", "u_host_if.host_all_tbus_o", "u_host_if.u_ctl.host_all_tbus_o",
+                      "u_host_if.u_ctl.u_tbus.host_all_tbus_o", "u_host_if.u_ctl.u_tbus.req_q"],
     "sta_host_tbus": ["sta_host_tbus", "u_stats.sta_host_tbus_o", "u_stats.rsp_q"],
 }
 
