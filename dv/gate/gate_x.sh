@@ -1,6 +1,7 @@
 #!/bin/bash
-# The bench netlist from X in Icarus (no DPI): dv/gate/km_gate_x.sv. With GATE_UNIT=<module>, that
-# unit's own netlist (dv/gate/synth_unit.sh) under km_gate_x_<name>.sv. Writes build/gate_x[_<unit>].
+# The bench netlist from X in Icarus (no DPI): dv/gate/km_gate_x.sv. With GATE_UNIT=<module>,
+# that unit's own netlist (dv/gate/synth_unit.sh) under km_gate_x_<name>.sv.
+# Writes build/gate_x[_<unit>].
 set -u
 unit=${GATE_UNIT:-}
 out=build/gate_x${unit:+_$unit}
@@ -10,7 +11,8 @@ fail() { echo "FAIL $1" > "$out/result"; echo "gate_x: $1"; exit 1; }
 source dv/gate/netlist.sh || fail "FLOW_HOME not set"
 if [ -n "$unit" ]; then
   netlist=build/gate_unit_$unit/netlist.v
-  [ -f "$netlist" ] || dv/gate/synth_unit.sh "$unit" "build/gate_unit_$unit" || fail "unit synthesis"
+  [ -f "$netlist" ] || dv/gate/synth_unit.sh "$unit" "build/gate_unit_$unit" ||
+    fail "unit synthesis"
   top=km_gate_x_${unit#km_}; harness=dv/gate/$top.sv
 else
   netlist=$(gate_netlist "$out" 2> "$out/netlist.err") || fail "$(cat "$out/netlist.err")"

@@ -24,7 +24,8 @@ TIME_FIELDS = {  # name: (lsb, width, register in km_time_base)
     "frac": (197, 16, None),
     "ns": (213, 64, None),
 }
-SIGNALS = {  # signal: (width, {field: (lsb, width, register or None)}); WHOLE: names of the whole signal
+# signal: (width, {field: (lsb, width, register or None)}); WHOLE: names of the whole signal
+SIGNALS = {
     "time_all_time": (TIME_W, TIME_FIELDS),
     "host_all_bank": (36, {"transition": (0, 1, None),
                            "swap": (1, 1, "u_host_if.u_commit.swap_q"),
@@ -37,7 +38,8 @@ SIGNALS = {  # signal: (width, {field: (lsb, width, register or None)}); WHOLE: 
 WHOLE = {
     "time_all_time": TIME_WHOLE,
     "host_all_bank": ["host_all_bank", "u_host_if.host_all_bank_o", "u_host_if.u_commit.bank_o"],
-    "host_all_tbus": ["host_all_tbus", "u_host_if.host_all_tbus_o", "u_host_if.u_ctl.host_all_tbus_o",
+    "host_all_tbus": ["host_all_tbus", "u_host_if.host_all_tbus_o",
+                      "u_host_if.u_ctl.host_all_tbus_o",
                       "u_host_if.u_ctl.u_tbus.host_all_tbus_o", "u_host_if.u_ctl.u_tbus.req_q"],
     "sta_host_tbus": ["sta_host_tbus", "u_stats.sta_host_tbus_o", "u_stats.rsp_q"],
 }
