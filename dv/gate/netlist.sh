@@ -10,8 +10,9 @@ gate_netlist() {
   elif [ -f "$res/1_2_yosys.v" ]; then
     echo "$res/1_2_yosys.v"
   elif [ -f "$res/1_synth.odb" ]; then
-    echo "read_db $res/1_synth.odb; write_verilog $out/km_bench_synth.v" |
-      openroad -exit -no_init > "$out/write_verilog.log" 2>&1 &&
+    printf 'read_db %s\nwrite_verilog %s\n' "$res/1_synth.odb" "$out/km_bench_synth.v" \
+      > "$out/write_verilog.tcl"
+    openroad -exit -no_init -no_splash "$out/write_verilog.tcl" > "$out/write_verilog.log" 2>&1 &&
       [ -f "$out/km_bench_synth.v" ] || { echo "openroad write_verilog failed" >&2; return 1; }
     echo "$out/km_bench_synth.v"
   else

@@ -46,7 +46,7 @@ WHOLE = {
 
 WIRE_RE = re.compile(r"^\s*(?:wire|input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 CELL_RE = re.compile(r"^\s*(\w+_ASAP7_75t_R)\s+(\\\S+|\w+)\s*\(")
-PIN_RE = re.compile(r"\.(QN|Q)\((.*)\),?\s*$")
+PIN_RE = re.compile(r"\.(QN|Q)\(([^()]*?)\s*\)")
 BIT_RE = re.compile(r"^(.*)\[(\d+)\]$")
 
 
@@ -81,16 +81,15 @@ def read_netlist(path):
             m = CELL_RE.match(line)
             if m:
                 cell = (m.group(1), m.group(2).lstrip("\\"))
-                continue
             if cell and "DFF" in cell[0]:
                 m = PIN_RE.search(line)
                 if m:
                     reg = cell[1].split("$")[0]  # name[bit]$_DFF..._ from renames -wire
                     base, bit = split_bit(reg)
-                    net = m.group(2).strip()
+                    net = m.group(2)
                     ref = f"u_netlist.{net} " if net.startswith("\\") else f"u_netlist.{net}"
                     flops.setdefault(base, {})[bit] = ("~" if m.group(1) == "QN" else "") + ref
-            if line.strip().startswith(");"):
+            if line.rstrip().endswith(");"):
                 cell = None
     return wires, flops
 
