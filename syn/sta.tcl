@@ -39,7 +39,7 @@ if {!$routed} {
 
 set out [open $::env(KM_REPORT) w]
 puts $out "design $::env(KM_DESIGN): [expr {$routed ? "routed, extracted parasitics, propagated clocks" :
-  "synthesized, high-fanout nets buffered before placement, no wires, ideal clocks"}]"
+  "synthesized, high-fanout nets buffered and hold repaired before placement, no wires, ideal clocks"}]"
 puts $out [format "cells %d (standard, no fill or taps), macros %d" $cells $macros]
 puts $out [format "area um2: standard cells %.1f, macros %.1f, total %.1f" $std_area $macro_area \
   [expr {$std_area + $macro_area}]]
@@ -60,6 +60,16 @@ proc worst {delay corner clk} {
     if {$slack eq "" || $s < $slack} { set slack $s }
   }
   return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
+}
+
+if {!$routed} {
+  # Hold is repaired by delay cells, as the layout flow does after clock tree synthesis; here
+  # before placement, so the figures below are after it and the figure before it is kept.
+  set hold_before [worst min BC ""]
+  set insts_before [llength [$block getInsts]]
+  repair_timing -hold -hold_margin 0
+  puts $out [format "hold repair: %d delay cells inserted; BC hold before it %s ps" \
+    [expr {[llength [$block getInsts]] - $insts_before}] $hold_before]
 }
 
 puts $out "\nworst slack ps (setup and recovery: max; hold and removal: min)"
