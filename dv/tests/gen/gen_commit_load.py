@@ -205,8 +205,9 @@ def gen(name, num_ch, seed, n_commits, ahead, fails, moves, title):
             c.lines.append(f"commit {issue} {bank} {target} ok")
         switch[target] = bank
         n_ok += 1
-        # flight: DONE and the next arming wait for the settle pass (about 27 us after the swap)
-        cyc = target if num_ch == 2 else target + 1
+        # flight: DONE and the next arming wait for the post-swap settle pass (at most
+        # 128 + SETTLE_MAX x NUM_VL cycles, 41.2 us, after the swap: units/buf.rst)
+        cyc = target if num_ch == 2 else target + 3
     cycles = cyc + 4
     active = {}
     b = 0
@@ -278,7 +279,8 @@ def main():
             "Commit target under full load: 58 commits, TT VL masks and classes, ch1 through "
             "every rate pair")
     print(f"commit_load: {n} good commits")
-    # flight: the image walk takes about 72 us and the settle pass 27 us: a commit every 7 cycles
+    # flight: the image walk takes up to 95 us and the settle pass up to 41.2 us: a commit every
+    # 9 cycles
     fails = {7: "late", 15: "crc"}
     n = gen("commit_load_flight", 3, 92, 24, 6, fails, {4, 19},
             "Commit target under full load, three channels: 24 commits")
