@@ -230,7 +230,8 @@ controller reads the image back over the table bus (about 7 core cycles per word
 and arms if the target starts at least COMMIT_LEAD ns after that; at the target cycle start all
 units switch banks and rates together. After TRANSITION ns, once the buffer has no settle of
 the retired bank's frames pending, the retired bank, now the shadow, unlocks and COMMIT_DONE is
-raised; arming also waits for that settle (both within about 128 + 13 NUM_VL core cycles).
+raised; arming also waits for that settle (both within 128 + SETTLE_MAX NUM_VL core cycles,
+SETTLE_MAX = 17 + NUM_CH: bench 2.7 µs, flight 41.2 µs).
 While armed and before FROZEN, writing COMMIT_CYCLE moves the target if the lead still holds,
 else it ends the commit with a late error; from FROZEN on the write answers ERR and the target
 stays, since the new bank's first dispatches are being staged. BANK still sets the active bank

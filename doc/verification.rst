@@ -1581,7 +1581,7 @@ within 4 cycles of a swap, and MEASURES the worst. Its stimulus never holds a po
 exercised there; ``km_buf_settle_chk`` asserts it in every top-level run.
 
 Every good commit's DONE is read after TRANSITION or the buffer's settle pass, whichever is
-longer (128 + 13 NUM_VL core cycles, the register map's figure): 27 µs in flight. A shadow load
+longer (128 + SETTLE_MAX NUM_VL core cycles, the register map's figure): 41.2 µs in flight. A shadow load
 writes only the VL words that differ from the image last loaded into that bank.
 
 Runs, first on the design before its settle, commit and host-interface changes, then after

@@ -12,10 +12,10 @@
 #define TB_FAIL_CHECK_NS 20000.0    /* a refused commit is judged this long after COMMIT */
 #define TB_DONE_CHECK_NS 1000.0     /* DONE is read this long after TRANSITION ends */
 
-/* DONE waits for TRANSITION and for the buffer's settle pass after the swap, about
- * 128 + 13 NUM_VL core cycles (register map, commit sequence) */
+/* DONE follows TRANSITION and the post-swap settle pass, at most 128 + SETTLE_MAX cycles a VL
+   (SETTLE_MAX = 17 + NUM_CH, units/buf.rst) */
 static double done_after(void) {
-  double pass = (128.0 + 13.0 * tb.cfg.num_vl) * 2.0;
+  double pass = (128.0 + (17.0 + tb.cfg.num_ch) * tb.cfg.num_vl) * 2.0;
   return (pass > (double)tb.es.transition ? pass : (double)tb.es.transition) + TB_DONE_CHECK_NS;
 }
 #define TB_PERM_LOG_DEPTH 16
