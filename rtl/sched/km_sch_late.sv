@@ -35,39 +35,54 @@ module km_sch_late
   late_ent_t             head;
   logic                  late;
 
-  assign head = ent_q[rd_q];
-  tcmp_t push_bound;
-  tcmp_t proj_diff;
+  // A push is registered before its sums: the rate behind the bound comes from the bank state,
+  // and the adds follow from flops. Its done is a whole frame later, so the cycle costs nothing.
+  logic                  push_q;
+  tcmp_t                 push_t_q;
+  tcmp_t                 push_bound_q;
+  tcmp_t                 push_start_q;
+  logic                  push_start_ok_q;
+  logic                  push_shuffle_q;
+  tcmp_t                 proj_diff;
 
+  assign head = ent_q[rd_q];
   assign late = head.proj_late || !t_ge(head.deadline, done_start_i);
-  assign push_bound = tcmp_t'(LAUNCH_BOUND_NS[push_rate_i]);
-  assign proj_diff = push_t_i + push_bound - push_start_i;  // one carry-save step, one carry chain
+  assign proj_diff = push_t_q + push_bound_q - push_start_q;  // one carry-save step, one carry chain
 
   always_ff @(posedge clk) begin
     if (push_i) begin
+      push_t_q        <= push_t_i;
+      push_bound_q    <= tcmp_t'(LAUNCH_BOUND_NS[push_rate_i]);
+      push_start_q    <= push_start_i;
+      push_start_ok_q <= push_start_ok_i;
+      push_shuffle_q  <= push_mode_i == KM_TTM_SHUFFLE;
+    end
+    if (push_q) begin
       ent_q[wr_q] <= '{
-          deadline: push_t_i + push_bound,
-          proj_late: push_start_ok_i && proj_diff[TCMP_W-1],
-          shuffle: push_mode_i == KM_TTM_SHUFFLE
+          deadline: push_t_q + push_bound_q,
+          proj_late: push_start_ok_q && proj_diff[TCMP_W-1],
+          shuffle: push_shuffle_q
       };
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      push_q         <= 1'b0;
       wr_q           <= '0;
       rd_q           <= '0;
       cnt_q          <= '0;
       tt_late_o      <= 1'b0;
       shuffle_late_o <= 1'b0;
     end else begin
-      if (push_i) begin
+      push_q <= push_i;
+      if (push_q) begin
         wr_q <= wr_q + PTR_W'(1);
       end
       if (done_vld_i) begin
         rd_q <= rd_q + PTR_W'(1);
       end
-      cnt_q          <= cnt_q + (PTR_W + 1)'(push_i) - (PTR_W + 1)'(done_vld_i);
+      cnt_q          <= cnt_q + (PTR_W + 1)'(push_q) - (PTR_W + 1)'(done_vld_i);
       tt_late_o      <= done_vld_i && late && !head.shuffle;
       shuffle_late_o <= done_vld_i && late && head.shuffle;
     end

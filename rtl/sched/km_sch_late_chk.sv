@@ -22,7 +22,7 @@ endmodule
 bind km_sch_late km_sch_late_chk u_chk (
     .clk       (clk),
     .rst_n     (rst_n),
-    .push_i    (push_i),
+    .push_i    (push_q),  // the queue counts the registered push
     .done_vld_i(done_vld_i),
     .cnt_q     (cnt_q)
 );
