@@ -17,29 +17,34 @@ Not built or not run
 * ``make COVERAGE=1 test`` runs take 1.6-1.9 times the CPU time of plain runs (tb_be_loop 4.6 /
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
-* ``make pnr`` runs one bench unit at a time (README, Place and route); this round laid out
-  only the smallest units (table there). km_host_if (32,171 cells synthesized alone) was
-  stopped in detailed routing, 21 minutes in, when the machine's free memory fell below 4 GB
-  beside a CI run: global routing had no overflow (37,018 nets, WC setup slack +346 ps on
-  estimated parasitics), but the detailed router held 9.8 GB halfway through its first pass
-  (km_phy_if peaked at 6.3 GB), so it needs a machine with more than 10 GB to spare. Not run:
-  km_sync_engine (49,016) for time, the rest not even synthesized alone.
-  The synthesized netlist's top-level test and the from-X reset check in Icarus, which the
-  requirements add to ``make pnr``, are not built. The whole top is not laid out.
-* ``make synth`` ran on the flight configuration only; ``make synth CFG=bench`` was not run on
-  this RTL.
+* ``make pnr`` runs one bench unit at a time (README, Place and route); only the smallest units
+  are laid out (table there). km_host_if (32,171 cells synthesized alone) was stopped twice for
+  memory: first in detailed routing at 9.8 GB beside a CI run; on the second run, on a machine
+  at a load of 25-30, global routing took from placement to about 2 h 20 min and the detailed
+  router had begun its pin access when it was stopped to free memory for the two synthesis
+  runs and the CI measurement. Not run: km_sync_engine (49,016) and every unit that holds RAMs
+  (rc_shaper, redundancy, tt_sched, ingress, stats, buf_mgr), now on the new mapping; the
+  whole top is not laid out.
+* Gate level (``make gate_x``, ``make gate_test``, outside CI): ``gate_x`` ran once on the
+  bench netlist of ``make synth CFG=bench`` (423,308 cells; Icarus compile 84 s and 5.2 GB,
+  run 512 s): every control output of km_top is known from core cycle 1 to 800 after reset
+  release, but the macro models reported writes with an unknown address or mask in eight RAMs
+  (rc_shaper state, buffer VL and SN words, cell links, both TX rings), so the target fails.
+  Not diagnosed: X pessimism of the cell models on the reset-time clearing writes, or a select
+  that leaves reset unknown. ``gate_test`` (the be_loop case on the netlist in Verilator) was
+  not run on the bench netlist: its build was estimated at over an hour and more memory than
+  was free beside the other runs; it ran only with the RTL standing in for the netlist.
 * Mutants waived (``dv/mutants/mutants.tsv``): m05, the transmit gearbox's byte count one low
-  (no test times a lower frame's decision to the PHY cycle where the fill is one word low), and
-  m07, the commit controller's error code of a walk error (waived while the count words
-  clamped on write; they now keep the host's value, so tb_commit_count reaches the line: the
-  mutant was not rerun against it).
+  (no test times a lower frame's decision to the PHY cycle where the fill is one word low). m07
+  (the commit controller's walk-error code) is killed by tb_commit_count now that the count
+  words keep the host's value.
 * ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
   (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
   20, 100; the generator now writes 17, 21, 101). The committed cases were kept.
-* ``make mutants`` took 28 min 30 s on 2 cores (``taskset -c 0,1``, shared machine at a load of
-  11-14, cold compiler cache), over the 25 minutes asked: about 10 minutes go to the unmutated
-  builds of the 9 benches, and the 5 faults that change the simulation model's header rebuild
-  every file that includes it (about 100 s each). Not yet reduced.
+* ``make mutants`` runs its copies side by side (``MUTANT_JOBS``, default the cores it may use).
+  Measured once with 4 jobs on cores 2-7 of the loaded machine (two synthesis runs and the
+  2-core CI beside it), from an empty cache: 27 min 49 s; 28 killed, 2 equivalent, 1 waived,
+  0 survived.
 * CI time on 2 cores, not met and not measured on this RTL: the 8-core ``.ci/run`` of this RTL
   spent 89.5 CPU-minutes in test runs (built with coverage, which costs 1.6-1.9 times a plain
   run), and its builds roughly 30-40 more; ``make formal`` takes 4 min and ``make mutants``
@@ -181,9 +186,10 @@ Timing
 Weaknesses
 ----------
 
-* File length: km_buf_txq.sv, km_buf_mgr.sv and km_top.sv have 610 to 617 lines that are
-  neither blank nor comment (ports and instances included), past the house limit of about 600
-  lines of logic. Not split yet.
+* File length: km_top.sv (635, with the shared VL table), km_buf_txq.sv (611) and km_buf_mgr.sv
+  (610) have more lines that are neither blank nor comment (ports and instances included) than
+  the house limit of about 600 lines of logic. Not split yet. km_host_commit.sv is split (518
+  and 242 in km_host_commit_seq.sv).
 * unit_tt_sched on seeds outside the suite (12-41, run once by hand): seed 18 fails on a PCF at
   1 Gbit/s starting before its earliest projected launch, seed 32 on the scheduler idle at
   100 Mbit/s with a fitting queue head. Not diagnosed; a failing seed is a bug until shown
@@ -388,7 +394,24 @@ Weaknesses
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
-* Area: the bench configuration synthesized to about 793,000 cells on an earlier RTL (flight on
-  this one: 761,746 standard cells and 757 macros), most of them the flops and
-  muxes of RAMs of 4,096 bits or fewer, which the RAM wrapper keeps in flops by its mapping rule;
-  a layout needs a lower threshold or more macro shapes.
+* Area: ``make synth CFG=bench`` gives 423,308 standard cells and 50 macros after the RAM mapping
+  (about 730,000 to 790,000 before it), against the goal of 300,000. One attempt so far (the
+  mapping); what is left is logic: by a generic mapping km_sch_proj (44,830 cells in two
+  instances), km_crc32_64 (18,910 in five) and km_buf_wreng (18,850 in five) lead. Not reduced.
+* Shared VL table (``design_review.rst`` V3, V5): ``vlt_old_busy`` is combinational over the
+  cycle's s0 lookups, a path from the ingress through the table into the commit's release and
+  the host's table-bus grant that is not timed on its own; the answers carry no sequence
+  number, so a push into a full request or result FIFO would shift the answer pairing on that
+  channel until reset. No legal input reaches it by the review's model (sops at least 8 cycles
+  apart sustained, bursts of 2 to 3 two cycles apart from the PHY start wait); the margin rests
+  on PHY constants nothing ties to this unit. No test produces the start-wait burst: the
+  testbench feeds one frame at a time per channel (tb_vlt_runts gets lookups 19 cycles apart at
+  the closest).
+* Settle bound: SETTLE_MAX (and the code-16 LEAD term built on it) assumes at most one TT pop in
+  flight per channel. unit_buf_mgr_overrate, with pops at 30-100 % a cycle and two in flight,
+  passes the bound (a known failure: stimulus past the specified pop rate). The commit check does
+  not bound the spacing of dispatch entries; tb_tt_dense_commit (entries 3 ns apart, most of them
+  misses, across commits) passes with settles of at most 15 cycles and every TT frame inside
+  16 ns, as the scheduler keeps one pop in flight.
+* Free-list pop demand (0.835 a cycle by the plan) is not measured: tb_pool_pop_rate reaches it
+  only in bursts, as the line drain limits the host writers.
