@@ -118,7 +118,7 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 | km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
 | km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
 | km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
-| km_host_if | not run | | | | | | | | | | | |
+| km_host_if | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
 | km_sync_engine | not run | | | | | | | | | | | |
 | km_rc_shaper | not run | | | | | | | | | | | |
 | km_redundancy | not run | | | | | | | | | | | |
@@ -130,7 +130,10 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 Synthesized alone (the flow's synthesis, before layout), for choosing what to lay out:
 km_time_base 6,835 cells, km_rx_mac 7,158, km_tx_mac 8,445, km_phy_if 15,569, km_host_if
 32,171, km_sync_engine 49,016; the other units were not synthesized alone. The synthesized
-netlist's top-level test and the from-X reset check in Icarus are not built.
+netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` ran once on the bench
+netlist (423,308 cells): every control output known from core cycle 1 to 800 after reset, but
+the macro models saw writes with an unknown address or mask in eight RAMs, so it fails (known
+issues); `gate_test` was not run on the netlist.
 
 ## Measured results
 
