@@ -45,14 +45,17 @@ Not built or not run
   Measured once with 4 jobs on cores 2-7 of the loaded machine (two synthesis runs and the
   2-core CI beside it), from an empty cache: 27 min 49 s; 28 killed, 2 equivalent, 1 waived,
   0 survived.
-* CI time on 2 cores, not met and not measured on this RTL: the 8-core ``.ci/run`` of this RTL
-  spent 89.5 CPU-minutes in test runs (built with coverage, which costs 1.6-1.9 times a plain
-  run), and its builds roughly 30-40 more; ``make formal`` takes 4 min and ``make mutants``
-  28 min 30 s on 2 cores. Estimated whole on 2 cores: about 105 minutes, over the 90 allowed
-  (under CI's 120). Largest runs: tb_tx_tt_1g 295 s, tb_commit_load_flight 249 s,
-  tb_tx_resv_mix_100m 199 s, tb_commit_load 134 s. Not reduced this round (shorter runs where
-  no target needs the length, shared builds of the mutant copies, a plain instead of a
-  coverage build of the longest measurement tests would be the ways).
+* CI time on 2 cores, not met. ``.ci/run`` under ``taskset -c 0,1`` on a clean clone with an
+  empty HOME (commit 95ea5d4), while the other six cores ran two synthesis runs and the mutant
+  check (load 10-30): lint in about 2 min, the two coverage builds of the top 11 and 18 min side
+  by side, and after 83 min 74 of the 189 tests had run (the longest first), their runs 101
+  CPU-minutes; it was stopped there, over the 90 minutes allowed and on course for more than
+  CI's 120 (the rest of the tests, coverage, formal, elab and the mutants still to come). Done this round: mutant copies built and run side by side, lint and elab
+  configurations side by side, the longest tests started first, coverage builds at -O2 for the
+  per-cycle code. Not done: a plain build of the flight tests or of the long measurement runs
+  (coverage would then not come from the whole of ``make test``), shorter runs where no target
+  needs the length, one build for the RAM and FIFO unit benches. The flight top's coverage
+  build alone takes 18 min of 2 cores, and this round added 51 tests.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
