@@ -175,13 +175,14 @@ Not covered by a project test
 Timing
 ------
 
-* Flight after synthesis (``make synth``, no wires, ideal clocks): BC hold -17.6 ps from
-  ``u_rc_shaper.u_tbl.tb_q[*]`` to the write-data pins (``wd_in``) of the BAG RAM's fakeram,
-  the macro's hold time against a flop with no hold cells yet. The layout flow repairs hold after
-  the clock tree; the top is not laid out, so it is not shown repaired.
-* Flight after synthesis, worst setup +166.7 ps at WC without wires:
-  ``u_host_if.u_commit.active_q`` fans out to every channel's ``u_tt_sched.u_late`` entries.
-  A layout of the whole top would add wire delay to that fanout; not run.
+* ``make synth`` on the mapped RTL (commit 758cf86), no wires, ideal clocks, hold repaired by the
+  flow's delay cells (457 in flight, 1,310 in bench; BC hold -15.6 / -20.3 ps before them, flop
+  to macro write-data pins): WC setup fails, flight -41.4 ps and bench -59.9 ps, from the commit
+  sequencer's bank state through the TT lateness queue's deadline and projection adds
+  (``u_tt_sched.u_late.ent_q``). km_sch_late now registers the push before those adds; that RTL
+  passes its tests but was not synthesized again, so no run shows the block clean. Next worst in
+  flight +20.4 ps. The hold repair is done before placement, where the layout flow would do it
+  after the clock tree.
 * Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
   up across two units in the worst case; the unit-to-unit paths are timed in full only by the
   top's synthesis, without wires.
