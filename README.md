@@ -157,14 +157,14 @@ named) and `make synth`. Targets are the requirements' figures.
 
 ### Coverage
 
-`make COVERAGE=1 test coverage` in the final CI run (137 tests, bench and flight, unit and
+`make COVERAGE=1 test coverage` in the final CI run (189 tests, bench and flight, unit and
 top-level; `build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
 
 | figure | measured | target |
 |---|---|---|
-| RTL line points | 97.1 % (1,599 of 1,646) | 90 % |
-| RTL branch points (decision arms) | 96.8 % (3,049 of 3,151) | 90 % |
-| SVA cover properties (checkers and the formal blocks' random runs) | 56 of 59 hit | all |
+| RTL line points | 97.7 % (1,634 of 1,672) | 90 % |
+| RTL branch points (decision arms) | 97.0 % (3,118 of 3,214) | 90 % |
+| SVA cover properties (checkers and the formal blocks' random runs) | 66 of 69 hit | all |
 | model cover points (receive and writer verdicts, classes seen per channel) | 35 of 39 hit | all |
 
 Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (208 points, assertion-only)
@@ -183,15 +183,15 @@ CI target), which adds to the 2-core time (known issues); the whole `make COVERA
 took 1 h 57 min with `JOBS=3` on the loaded machine.
 
 `.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`) on
-a clean clone of the final RTL with an empty HOME, on the 8-core machine (commit 07c05c6; only documents changed after it): passed in 61 min 16 s.
-`make test` 135 passed, 0 failed, 2 known failures (tb_commit_count, tb_tx_free_by_edge);
-`make coverage` PASS, line 97.1 %, branch 96.8 %; `make formal` 13 of 13 tasks; `make elab` clean on
-both configurations; `make mutants` 27 killed (k1 included), 2 equivalent, 2 waived, 0 survived, in
-32 min of that run.
-A 2-core run was not measured on this RTL. From that run's CPU times: the tests' runs took
-89.5 CPU-minutes with coverage and their builds roughly 30-40 more, so `make test` alone comes
-to about an hour on 2 cores; with lint, coverage, formal (4 min on 2 cores), elab and mutants
-(28 min 30 s on 2 cores) the whole is about 105 minutes, over the 90 allowed (known issues).
+a clean clone of commit ad5cee1 with an empty HOME, on the 8-core machine (two synthesis timing
+runs beside it; later commits change documents only): after 72 min, lint clean, `make test` 188
+passed, 0 failed, 1 known failure (unit_buf_mgr_overrate), and `make coverage` PASS (line 97.7 %,
+branch 97.0 %, 66 of 69 SVA covers and 35 of 39 model covers hit, every miss listed). That run
+was still in `make formal` when the work stopped; formal, elab and mutants were not seen to end
+in it. The mutants ran on the same RTL but for the last two commits with RTL or testbench changes
+(a separate `make mutants`, 4 jobs): 28 killed, 2 equivalent, 1 waived, 0 survived.
+A 2-core run (`taskset -c 0,1`) was stopped after 83 min with 74 of 189 tests done: over the 90
+minutes allowed (known issues).
 `make formal` on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load average 12 on 8
 cores), 13 tasks, on the RTL just before the commit harness drove `old_busy_i` (then 12 PASS,
 host_commit prove UNKNOWN); in the final CI run all 13 tasks pass. The synthesis figures come from one `make synth` run of each configuration on the RTL of commit 758cf86 (the RTL of the final CI run but for the km_sch_late stage), on a machine at a load of 5-30: flight synthesis 59 min 38 s with a peak of 4.0 GB, bench 57 min; the timing step (now with hold repair) 40-55 min at 2.5-4.2 GB.
