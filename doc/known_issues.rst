@@ -68,8 +68,7 @@ Not built or not run
 Coverage misses
 ---------------
 
-From ``make COVERAGE=1 test coverage`` on this design (115 tests, one run; tb_flight_smoke run
-again alone after its first build was stopped): line 97.4 %, branch 96.6 %, both over the
+From ``make COVERAGE=1 test coverage`` in the final CI run (189 tests): line 97.7 %, branch 97.0 %, both over the
 90 % target. Cover points missed (each name as ``make coverage`` prints it):
 
 * ``km_rc_shaper_chk.c_drop`` (an RC frame released as a drop) and
