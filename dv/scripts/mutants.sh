@@ -14,7 +14,8 @@ mkdir -p "$out"
 # it would miss every file): a change touches a few small files.
 export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_NOHASHDIR=true CCACHE_MAXSIZE=4G
 export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
-export VTEST_VFLAGS="--output-split 4000 --output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW="
+# C++ at -O0 (after vtest.sh's -O1): every run here is seconds long, the builds are the cost.
+export VTEST_VFLAGS="--output-split 4000 --output-groups 0 -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW= -CFLAGS -O0"
 export VTEST_TIMEOUT=${VTEST_TIMEOUT:-600}  # wall-clock limit per run: a time-out is no kill
 command -v ccache > /dev/null || { echo "mutants: ccache missing"; exit 1; }
 want=" $* "
@@ -38,24 +39,22 @@ sel=$(echo "$rows" | awk -F'\t' -v want="$want" 'want ~ /^ *$/ || index(want, " 
 fail=0
 report=$out/report.txt
 : > "$report"
-# every test must pass on the unmutated copy, else it cannot show a kill; these builds also fill
-# the compiler cache for the mutants
+# every test must pass on the unmutated copy, else it cannot show a kill; its build also fills
+# the compiler cache for the mutants of that test
 base=$out/base
 copy_repo "$base"
 base_test() {  # $1 test
   res=$(run_test "$base" "$1")
-  printf 'base\t%s\t%s\t%s\n' "$1" "$res" "$(cat "$base/build/$1/time" 2> /dev/null)" > "$base/$1.row"
+  printf 'base\t%s\t%s\t%s\n' "$1" "$res" "$(cat "$base/build/$1/time" 2> /dev/null)" > "$base/$1.row.tmp"
+  mv "$base/$1.row.tmp" "$base/$1.row"
 }
-# MUTANT_JOBS copies at a time (default: the cores this process may use); each build is -j 2
+# MUTANT_JOBS jobs at a time (default: the cores this process may use); each build is -j 2
 jobs=${MUTANT_JOBS:-$(nproc)}
 pool_wait() { while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done; }
-base_tests=$(echo "$sel" | cut -f7 | grep -vx eqy | sort -u)
+# tests named by the most rows first; each test's base runs once
+base_tests=$(echo "$sel" | cut -f7 | grep -vx eqy | sort | uniq -c | sort -k1,1nr -k2 | awk '{ print $2 }')
+rm -f "$base"/*.row
 for t in $base_tests; do pool_wait; base_test "$t" & done
-wait
-for t in $base_tests; do
-  cat "$base/$t.row" 2> /dev/null | tee -a "$report" || printf 'base\t%s\tFAIL no row\n' "$t" | tee -a "$report"
-  grep -q "	PASS" "$base/$t.row" 2> /dev/null || fail=1
-done
 
 mutant() {  # one table row; writes $out/<id>.row
   local id=$1 kind=$2 file=$3 line=$4 old=$5 new=$6 test=$7 note=$8
@@ -94,14 +93,36 @@ mutant() {  # one table row; writes $out/<id>.row
     "$(cat "$dir/build/$test/time" 2> /dev/null)" > "$dir.row"
 }
 
-# the slowest first: mutants of the top-level bench rebuild the most
+# proofs first (they need no base build), then the mutants in the order of their tests' base
+# runs; a mutant waits for its test's base row, so it builds from a filled cache
+order=$(echo "$sel" | awk -F'\t' '$7 == "eqy" { print 0 "\t" $0 }'
+  rank=0
+  for t in $base_tests; do
+    rank=$((rank + 1))
+    echo "$sel" | awk -F'\t' -v t="$t" -v r="$rank" '$7 == t { print r "\t" $0 }'
+  done)
 ids=()
-while IFS=$'\t' read -r id kind file line old new test note; do
+while IFS=$'\t' read -r _ id kind file line old new test note; do
   ids+=("$id")
   pool_wait
-  mutant "$id" "$kind" "$file" "$line" "$old" "$new" "$test" "$note" < /dev/null &
-done <<< "$(echo "$sel" | awk -F'\t' '{ print ($7 ~ /^tb_/ ? 0 : 1) "\t" $0 }' | sort -s -t$'\t' -k1,1 | cut -f2-)"
+  {
+    if [ "$test" != eqy ]; then
+      while [ ! -e "$base/$test.row" ]; do sleep 2; done
+    fi
+    # a test that fails unmutated shows no kill: not run
+    if [ "$test" = eqy ] || grep -q "	PASS" "$base/$test.row"; then
+      mutant "$id" "$kind" "$file" "$line" "$old" "$new" "$test" "$note"
+    else
+      printf '%s\t%s\t%s:%s\t%s\tERROR base test failed\n' "$id" "$kind" "$file" "$line" \
+        "$test" > "$out/$id.row"
+    fi
+  } < /dev/null &
+done <<< "$(echo "$order" | sort -s -t$'\t' -k1,1n)"
 wait
+for t in $base_tests; do
+  cat "$base/$t.row" 2> /dev/null | tee -a "$report" || printf 'base\t%s\tFAIL no row\n' "$t" | tee -a "$report"
+  grep -q "	PASS" "$base/$t.row" 2> /dev/null || fail=1
+done
 for id in "${ids[@]}"; do
   row=$(cat "$out/$id.row" 2> /dev/null || printf '%s\t-\t-\t-\tERROR no verdict' "$id")
   echo "$row" | tee -a "$report"
