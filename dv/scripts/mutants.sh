@@ -104,6 +104,7 @@ order=$(echo "$sel" | awk -F'\t' '$7 == "eqy" { print 0 "\t" $0 }'
 ids=()
 while IFS=$'\t' read -r _ id kind file line old new test note; do
   ids+=("$id")
+  rm -f "$out/$id.row"  # no verdict of an earlier run stands in for this one
   pool_wait
   {
     if [ "$test" != eqy ]; then

@@ -1,25 +1,22 @@
-# Unit benches that kill mutants of dv/mutants/mutants.tsv without the top-level bench.
-TESTS += unit_host_regs
+# Unit benches that kill mutants of dv/mutants/mutants.tsv without the top-level bench. Not in
+# TESTS: make mutants runs each on the unmutated copy, so CI runs them once, there.
 run_unit_host_regs:
 	dv/scripts/vtest.sh unit_host_regs tb_host_regs --timescale 1ns/1ps rtl/cfg/km_cfg_pkg_bench.sv \
 	  rtl/km_pkg.sv rtl/host/km_host_pkg.sv rtl/host/km_host_regs.sv rtl/host/km_host_regs_chk.sv \
 	  dv/unit/mutants/tb_host_regs.sv -- +seed=1
 
-TESTS += unit_stats_port
 run_unit_stats_port:
 	dv/scripts/vtest.sh unit_stats_port tb_stats_port --timescale 1ns/1ps rtl/cfg/km_cfg_pkg_bench.sv \
 	  rtl/km_pkg.sv rtl/host/km_host_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f \
 	  rtl/stats/km_stats_port.sv rtl/stats/km_stats_port_chk.sv dv/unit/mutants/tb_stats_port.sv \
 	  -- +seed=2
 
-TESTS += unit_phy_tx_gearbox
 run_unit_phy_tx_gearbox:
 	dv/scripts/vtest.sh unit_phy_tx_gearbox tb_phy_tx_gearbox --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/phy/km_phy_pkg.sv rtl/phy/km_phy_tx_gearbox.sv \
 	  rtl/phy/km_phy_tx_gearbox_chk.sv dv/unit/mutants/tb_phy_tx_gearbox.sv -- +seed=3
 
 # km_phy_xgmii_tx only for the shared checker's bind
-TESTS += unit_phy_byte_tx
 run_unit_phy_byte_tx:
 	dv/scripts/vtest.sh unit_phy_byte_tx tb_phy_byte_tx --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/phy/km_phy_pkg.sv rtl/prim/km_sync_2ff.sv \
@@ -27,13 +24,11 @@ run_unit_phy_byte_tx:
 	  rtl/phy/km_phy_byte_tx.sv rtl/phy/km_phy_tx_chk.sv dv/unit/mutants/tb_phy_byte_tx.sv \
 	  -- +seed=4
 
-TESTS += unit_phy_rx_mux
 run_unit_phy_rx_mux:
 	dv/scripts/vtest.sh unit_phy_rx_mux tb_phy_rx_mux --timescale 1ns/1ps rtl/cfg/km_cfg_pkg_bench.sv \
 	  rtl/km_pkg.sv rtl/phy/km_phy_pkg.sv rtl/phy/km_phy_rx_mux.sv rtl/phy/km_phy_rx_mux_chk.sv \
 	  dv/unit/mutants/tb_phy_rx_mux.sv -- +seed=5
 
-TESTS += unit_ing_vltab
 run_unit_ing_vltab:
 	dv/scripts/vtest.sh unit_ing_vltab tb_ing_vltab --timescale 1ns/1ps rtl/cfg/km_cfg_pkg_bench.sv \
 	  rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f rtl/rx/km_ing_vltab.sv \
@@ -41,7 +36,6 @@ run_unit_ing_vltab:
 
 # the commit controller with its image checker and sequencer; zlib CRC through the CRC bench's
 # reference
-TESTS += unit_host_commit
 run_unit_host_commit:
 	dv/scripts/vtest.sh unit_host_commit tb_host_commit --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f \

@@ -158,6 +158,13 @@ module tb_host_commit;
     table_q[key(KM_TBL_DISP, c, 4 * e + 3)] = 0;
   endtask
 
+  task automatic end_test();
+    $display("tb_host_commit: %0d commits, %0d errors", commits, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
   // COMMIT with START, then the status once the image is checked and the arm step decided
   task automatic commit(input string name, input logic [31:0] crc, input int code,
                         input int err_ch, input int err_entry, input logic check_entry);
@@ -179,6 +186,7 @@ module tb_host_commit;
       $display("ERROR: %s: commit still locked after %0d cycles (checking %0b)", name, waited,
                status.checking);
       errors++;
+      end_test();  // a COMMIT while locked would be refused by the register file: stop here
     end else if (!status.failed || int'(status.code) != code || int'(status.err_ch) != err_ch ||
                  (check_entry && int'(status.err_entry) != err_entry)) begin
       $display("ERROR: %s: failed %0b done %0b code %0d ch %0d entry %0d, expected code %0d ch %0d entry %0d",
@@ -231,9 +239,6 @@ module tb_host_commit;
     disp_entry(0, 0, 20000, MODE_SHUFFLE, 1, 1, 30000 - DMIN_1G);
     commit("free-by at dmin", image_crc(), CODE_NO_CYCLE, 0, 0, 1'b0);
 
-    $display("tb_host_commit: %0d commits, %0d errors", commits, errors);
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    end_test();
   end
 endmodule

@@ -116,11 +116,15 @@ module tb_ing_vltab;
   endtask
 
   // one lookup on channel c with the bank state of its s0
-  task automatic lookup(input int c, input int vl, input logic transition,
+  task automatic lookup(input int c, input int vl, input logic both_banks,
                         input logic act_written, input logic old_written);
+    km_vlt_req_t req;
     int waited;
-    lookup_req[c] <= '{vld: 1'b1, idx: km_vl_idx_t'(vl), active: bank_active,
-                       transition: transition};
+    req.vld = 1'b1;
+    req.idx = km_vl_idx_t'(vl);
+    req.active = bank_active;
+    req.transition = both_banks;
+    lookup_req[c] <= req;
     @(posedge clk);
     lookup_req[c] <= '0;
     waited = 0;
@@ -134,7 +138,7 @@ module tb_ing_vltab;
       errors++;
     end else begin
       check_fields("active", vl, lookup_rsp[c].act, bank_model[bank_active][vl], act_written);
-      if (transition) begin
+      if (both_banks) begin
         check_fields("old", vl, lookup_rsp[c].old, bank_model[!bank_active][vl], old_written);
       end
     end
