@@ -43,19 +43,19 @@ TESTS += formal_sva_async_fifo formal_sva_sch_held formal_sva_sync_perm formal_s
   formal_sva_host_tbus_late formal_sva_host_commit
 
 run_formal_sva_async_fifo:
-	$(UNIT_VTEST) formal_sva_async_fifo tb_async_fifo_sva --timescale 1ps/1ps \
+	$(UNIT_VTEST) formal_sva_async_fifo tb_async_fifo_sva $(UNIT_OPT_O0) --timescale 1ps/1ps \
 	  rtl/prim/km_sync_2ff.sv rtl/prim/km_sync_gray.sv rtl/prim/km_rst_sync.sv \
 	  rtl/prim/km_async_fifo.sv -f rtl/prim/chk.f dv/formal/async_fifo/km_async_fifo_fv.sv \
 	  dv/formal/async_fifo/tb_async_fifo_sva.sv -- +seed=7
 
 run_formal_sva_sch_held:
-	$(UNIT_VTEST) formal_sva_sch_held tb_sch_held_sva --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_sch_held tb_sch_held_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/sched/km_sch_pkg.sv rtl/sched/km_sch_held.sv \
 	  rtl/sched/km_sch_held_chk.sv dv/formal/sch_held/km_sch_held_fv.sv \
 	  dv/formal/sch_held/tb_sch_held_sva.sv -- +seed=11
 
 run_formal_sva_sync_perm:
-	$(UNIT_VTEST) formal_sva_sync_perm tb_sync_perm_sva --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_sync_perm tb_sync_perm_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/time/km_sync_pkg.sv rtl/time/km_sync_perm.sv \
 	  dv/formal/sync_perm/km_sync_perm_fv.sv dv/formal/sync_perm/tb_sync_perm_sva.sv -- +seed=13
 
@@ -64,17 +64,17 @@ HOST_TBUS_SVA_SRC := rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/host/km_host_
   dv/formal/host_tbus/km_host_tbus_fv.sv dv/formal/host_tbus/tb_host_tbus_sva.sv
 
 run_formal_sva_host_tbus:
-	$(UNIT_VTEST) formal_sva_host_tbus tb_host_tbus_sva --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_host_tbus tb_host_tbus_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  $(HOST_TBUS_SVA_SRC) rtl/host/km_host_tbus_chk.sv -- +seed=17
 
 # Owners that answer after the timeout break the bus contract that km_host_tbus_chk asserts, so
 # that checker is left out here: the run shows where the master's own properties fail.
 run_formal_sva_host_tbus_late:
-	$(UNIT_VTEST) formal_sva_host_tbus_late tb_host_tbus_sva --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_host_tbus_late tb_host_tbus_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  $(HOST_TBUS_SVA_SRC) -- +seed=19 +late_acks
 
 run_formal_sva_host_commit:
-	$(UNIT_VTEST) formal_sva_host_commit tb_host_commit_sva --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_host_commit tb_host_commit_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/buf/km_buf_pkg.sv rtl/host/km_host_pkg.sv \
 	  rtl/prim/km_crc32_64.sv rtl/host/km_host_imgchk.sv rtl/host/km_host_commit_seq.sv \
 	  rtl/host/km_host_commit.sv \

@@ -6,20 +6,20 @@ BUF_MGR_RTL := rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/buf/files.f -f rtl/prim/
 
 TESTS += unit_buf_mgr
 run_unit_buf_mgr:
-	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr tb_buf_mgr \
+	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr tb_buf_mgr $(UNIT_OPT_O0) \
 	  rtl/cfg/km_cfg_pkg_bench.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=5
 
 TESTS += unit_buf_mgr_flight
 run_unit_buf_mgr_flight:
-	VTEST_OBJ=build/unit_buf_mgr_flight_obj $(UNIT_VTEST) unit_buf_mgr_flight tb_buf_mgr \
+	VTEST_OBJ=build/unit_buf_mgr_flight_obj $(UNIT_VTEST) unit_buf_mgr_flight tb_buf_mgr $(UNIT_OPT_O0) \
 	  rtl/cfg/km_cfg_pkg_flight.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=9
 
 TESTS += unit_buf_mgr_overrate
 run_unit_buf_mgr_overrate:
-	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr_overrate tb_buf_mgr \
+	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr_overrate tb_buf_mgr $(UNIT_OPT_O0) \
 	  rtl/cfg/km_cfg_pkg_bench.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=5 +overrate
 
 # other seeds by hand: make run_unit_buf_mgr_s<seed> (bench configuration)
 run_unit_buf_mgr_s%:
-	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr_s$* tb_buf_mgr \
+	VTEST_OBJ=build/unit_buf_mgr_obj $(UNIT_VTEST) unit_buf_mgr_s$* tb_buf_mgr $(UNIT_OPT_O0) \
 	  rtl/cfg/km_cfg_pkg_bench.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=$*

@@ -4,9 +4,9 @@ REDUNDANCY_SRC = rtl/km_pkg.sv -f rtl/prim/files.f -f rtl/prim/chk.f rtl/rx/km_i
   rtl/rx/km_redundancy.sv \
   $(wildcard rtl/rx/km_redundancy_chk.sv) dv/unit/redundancy/tb_redundancy.sv
 run_unit_redundancy:
-	$(UNIT_VTEST) unit_redundancy tb_redundancy --timescale 1ns/1ps \
+	$(UNIT_VTEST) unit_redundancy tb_redundancy $(UNIT_OPT_O0) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv $(REDUNDANCY_SRC) -- +seed=41
 # three channels and 1,024 VLs: ties of three, a sweep pass 16 times longer
 run_unit_redundancy_flight:
-	$(UNIT_VTEST) unit_redundancy_flight tb_redundancy --timescale 1ns/1ps \
+	$(UNIT_VTEST) unit_redundancy_flight tb_redundancy $(UNIT_OPT_O1) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_flight.sv $(REDUNDANCY_SRC) -- +seed=42

@@ -8,10 +8,10 @@ UNIT_TT_SCHED_SEEDS := 1 2 3 4 6 7 8 9 10 11
 TESTS += unit_tt_sched $(addprefix unit_tt_sched_s,$(UNIT_TT_SCHED_SEEDS))
 
 run_unit_tt_sched:
-	VTEST_OBJ=build/unit_tt_sched_obj $(UNIT_VTEST) unit_tt_sched tb_tt_sched \
+	VTEST_OBJ=build/unit_tt_sched_obj $(UNIT_VTEST) unit_tt_sched tb_tt_sched $(UNIT_OPT_O1) \
 	  $(UNIT_TT_SCHED_SRC) -- +seed=5 +seed2=15
 
 # the seeded runs share one build (vtest.sh builds it once under a lock)
 $(addprefix run_unit_tt_sched_s,$(UNIT_TT_SCHED_SEEDS)): run_unit_tt_sched_s%:
-	VTEST_OBJ=build/unit_tt_sched_obj $(UNIT_VTEST) unit_tt_sched_s$* tb_tt_sched \
+	VTEST_OBJ=build/unit_tt_sched_obj $(UNIT_VTEST) unit_tt_sched_s$* tb_tt_sched $(UNIT_OPT_O1) \
 	  $(UNIT_TT_SCHED_SRC) -- +seed=$*
