@@ -49,13 +49,13 @@ run_formal_sva_async_fifo:
 	  dv/formal/async_fifo/tb_async_fifo_sva.sv -- +seed=7
 
 run_formal_sva_sch_held:
-	$(UNIT_VTEST) formal_sva_sch_held tb_sch_held_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_sch_held tb_sch_held_sva $(UNIT_OPT_O1) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/sched/km_sch_pkg.sv rtl/sched/km_sch_held.sv \
 	  rtl/sched/km_sch_held_chk.sv dv/formal/sch_held/km_sch_held_fv.sv \
 	  dv/formal/sch_held/tb_sch_held_sva.sv -- +seed=11
 
 run_formal_sva_sync_perm:
-	$(UNIT_VTEST) formal_sva_sync_perm tb_sync_perm_sva $(UNIT_OPT_O0) --timescale 1ns/1ps \
+	$(UNIT_VTEST) formal_sva_sync_perm tb_sync_perm_sva $(UNIT_OPT_O1) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/time/km_sync_pkg.sv rtl/time/km_sync_perm.sv \
 	  dv/formal/sync_perm/km_sync_perm_fv.sv dv/formal/sync_perm/tb_sync_perm_sva.sv -- +seed=13
 
