@@ -11,8 +11,8 @@ run_unit_buf_mgr:
 
 TESTS += unit_buf_mgr_flight
 run_unit_buf_mgr_flight:
-	VTEST_OBJ=build/unit_buf_mgr_flight_obj $(UNIT_VTEST) unit_buf_mgr_flight tb_buf_mgr $(UNIT_OPT_O0) \
-	  rtl/cfg/km_cfg_pkg_flight.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=9
+	VTEST_OBJ=build/unit_buf_mgr_flight_obj $(UNIT_VTEST) unit_buf_mgr_flight tb_buf_mgr \
+	  $(UNIT_OPT_O0) rtl/cfg/km_cfg_pkg_flight.sv $(BUF_MGR_RTL) $(BUF_MGR_TB) -- +seed=9
 
 TESTS += unit_buf_mgr_overrate
 run_unit_buf_mgr_overrate:

@@ -12,8 +12,9 @@ TESTS += $(addprefix unit_fifo_sync_,$(UNIT_FIFO_SYNC_SHAPES)) \
   $(addsuffix _asap7,$(addprefix unit_fifo_sync_,$(UNIT_FIFO_SYNC_SHAPES)))
 
 $(addsuffix _asap7,$(addprefix run_unit_fifo_sync_,$(UNIT_FIFO_SYNC_SHAPES))): run_unit_fifo_sync_%_asap7:
-	VTEST_OBJ=build/unit_fifo_sync_asap7_obj $(UNIT_VTEST) unit_fifo_sync_$*_asap7 tb_fifo_sync $(UNIT_OPT_O0) \
-	  $(UNIT_FIFO_SYNC_ASAP7_SRC) -- +shape=$* +seed=$(UNIT_FIFO_SYNC_SEED) +km_macro_random
+	VTEST_OBJ=build/unit_fifo_sync_asap7_obj $(UNIT_VTEST) unit_fifo_sync_$*_asap7 tb_fifo_sync \
+	  $(UNIT_OPT_O0) $(UNIT_FIFO_SYNC_ASAP7_SRC) -- +shape=$* +seed=$(UNIT_FIFO_SYNC_SEED) \
+	  +km_macro_random
 
 $(addprefix run_unit_fifo_sync_,$(UNIT_FIFO_SYNC_SHAPES)): run_unit_fifo_sync_%:
 	VTEST_OBJ=build/unit_fifo_sync_obj $(UNIT_VTEST) unit_fifo_sync_$* tb_fifo_sync $(UNIT_OPT_O0) \

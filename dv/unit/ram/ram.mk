@@ -13,9 +13,9 @@ UNIT_RAM_SEED := 1
 TESTS += $(addprefix unit_ram_,$(UNIT_RAM_SHAPES)) $(addsuffix _asap7,$(addprefix unit_ram_,$(UNIT_RAM_SHAPES)))
 
 $(addsuffix _asap7,$(addprefix run_unit_ram_,$(UNIT_RAM_SHAPES))): run_unit_ram_%_asap7:
-	VTEST_OBJ=build/unit_ram_asap7_obj $(UNIT_VTEST) unit_ram_$*_asap7 tb_ram $(UNIT_OPT_O0) $(UNIT_RAM_ASAP7_SRC) \
-	  -- +shape=$* +seed=$(UNIT_RAM_SEED) +km_macro_random
+	VTEST_OBJ=build/unit_ram_asap7_obj $(UNIT_VTEST) unit_ram_$*_asap7 tb_ram \
+	  $(UNIT_OPT_O0) $(UNIT_RAM_ASAP7_SRC) -- +shape=$* +seed=$(UNIT_RAM_SEED) +km_macro_random
 
 $(addprefix run_unit_ram_,$(UNIT_RAM_SHAPES)): run_unit_ram_%:
-	VTEST_OBJ=build/unit_ram_obj $(UNIT_VTEST) unit_ram_$* tb_ram $(UNIT_OPT_O0) $(UNIT_RAM_SRC) -- +shape=$* \
-	  +seed=$(UNIT_RAM_SEED)
+	VTEST_OBJ=build/unit_ram_obj $(UNIT_VTEST) unit_ram_$* tb_ram $(UNIT_OPT_O0) \
+	  $(UNIT_RAM_SRC) -- +shape=$* +seed=$(UNIT_RAM_SEED)
