@@ -48,6 +48,7 @@ run_formal_sva_async_fifo:
 	  rtl/prim/km_async_fifo.sv -f rtl/prim/chk.f dv/formal/async_fifo/km_async_fifo_fv.sv \
 	  dv/formal/async_fifo/tb_async_fifo_sva.sv -- +seed=7
 
+# -O1 for these two: at -O0 their runs take 20 to 50 times as long (19-44 CPU s against 1)
 run_formal_sva_sch_held:
 	$(UNIT_VTEST) formal_sva_sch_held tb_sch_held_sva $(UNIT_OPT_O1) --timescale 1ns/1ps \
 	  rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv rtl/sched/km_sch_pkg.sv rtl/sched/km_sch_held.sv \
