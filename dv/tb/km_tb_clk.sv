@@ -1,5 +1,6 @@
 // Free-running testbench clock with its own ppm offset and start phase, both from the seed; a
-// case may stop a PHY clock for a while (it then holds low).
+// case may stop a PHY clock for a while (it then holds low), and a PHY clock of a rate the case
+// never uses stops low for good once traffic runs (km_tb_clk_idle).
 module km_tb_clk #(
     parameter real PERIOD_NS = 2.0,
     parameter int  ID        = 0
@@ -27,7 +28,15 @@ module km_tb_clk #(
         if (clk || km_tb_clk_stopped(ID) == 0) clk = ~clk;
       end
     end else begin
-      forever #(half_ns) clk = ~clk;
+      bit may_park;
+      may_park = ID >= CLK_ID_PHY && !$test$plusargs("no_clk_park");  // +no_clk_park: all run
+      forever begin
+        #(half_ns);
+        clk = ~clk;
+        if (!clk && may_park && km_tb_clk_idle(ID) != 0) break;
+      end
+      clk_parked[ID] = 1'b1;
+      $display("tb: clock %0d parked at %.0f ns, its adapter unused", ID, $realtime);
     end
   end
 endmodule

@@ -117,10 +117,18 @@ package km_tb_dpi_pkg;
   );
   import "DPI-C" function int km_tb_clk_gated(input int id);
   import "DPI-C" function int km_tb_clk_stopped(input int id);
+  import "DPI-C" function int km_tb_clk_idle(input int id);
   import "DPI-C" function int km_tb_phy_tx_dead(
     input int ch,
     input int rate
   );
+
+  // clock ids: core, wishbone, then six per channel (xgmii, gmii, mii; tx, rx)
+  localparam int CLK_ID_PHY = 2;
+  function automatic int phy_clk_id(input int ch, input int rate, input int rx);
+    return CLK_ID_PHY + 6 * ch + 2 * rate + rx;
+  endfunction
+  bit [63:0] clk_parked = '0;  // set by km_tb_clk when a clock stops for good
 
   // local time of the block at the last core clock edge, and that edge's simulation time
   real core_edge_ns = 0.0;

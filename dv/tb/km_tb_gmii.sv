@@ -69,6 +69,12 @@ module km_tb_gmii #(
     end
   end
 
+  // a parked transmit clock (km_tb_clk): the monitor saw idle up to the last edge, and the pins
+  // still hold it (a flop output changes only on an edge or a reset)
+  final
+    if (clk_parked[phy_clk_id(CH, RATE, 0)] && (mon_active != 0 || tx_en || tx_er))
+      $error("gmii ch%0d: transmit pins left idle on a parked clock", CH);
+
   // ---------------------------------------------------------------- receive driver
   logic [7:0] byte_d[$];
   logic byte_dv[$];

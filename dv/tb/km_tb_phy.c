@@ -132,6 +132,33 @@ int km_tb_clk_stopped(int id) {
   return any;
 }
 
+/* A PHY clock of a rate no configuration of the case gives its channel stops for good once
+ * traffic runs (units/phy.rst: an absent clock of an unused adapter costs nothing); the case runs
+ * in fewer time steps. Not where the block is reset in the middle (the port restarts at its reset
+ * rate), a clock of the channel stops, frames are forced to a rate or the partner follows
+ * commits. */
+static int rate_used(int ch, int rate) {
+  if (tb.cfg.rate[ch] == rate) return 1;
+  for (int n = 0; n < TB_MAX_BANK; n++)
+    if (tb.cm.bank[n] && tb.cm.bank[n]->rate[ch] == rate) return 1;
+  for (int i = 0; i < tb.nnet; i++)
+    if (tb.netf[i].ch == ch && tb.netf[i].rate >= 0) return 1;
+  for (int i = 0; i < nstop; i++)
+    if (stops[i].ch == ch) return 1;
+  return partner_rate != 0 || tb.reset_at != 0;
+}
+
+int km_tb_clk_idle(int id) {
+  static int decided, idle[6 * KMM_MAX_CH];  // decided once: every configuration is read by then
+  int k = id - TB_CLK_ID_PHY;
+  if (k < 0 || k >= 6 * tb.cfg.num_ch || !running()) return 0;
+  if (!decided) {
+    for (int i = 0; i < 6 * tb.cfg.num_ch; i++) idle[i] = !rate_used(i / 6, i % 6 / 2);
+    decided = 1;
+  }
+  return idle[k];
+}
+
 /* ---------------------------------------------------------------- transmit */
 void tb_phy_tx_byte(int ch, int rate, int i) {
   if (i == 0) {

@@ -12,7 +12,6 @@ module km_tb_top;
   localparam real MII_NS = 40.0;
   localparam int CLK_ID_CORE = 0;
   localparam int CLK_ID_WB = 1;
-  localparam int CLK_ID_PHY = 2;  // then six per channel: xgmii tx/rx, gmii tx/rx, mii tx/rx
   localparam int RESET_CYCLES = 50;
 
   // ---------------------------------------------------------------- clocks and reset
@@ -37,37 +36,37 @@ module km_tb_top;
   for (genvar c = 0; c < NUM_CH; c++) begin : g_phy_clk
     km_tb_clk #(
         .PERIOD_NS(XGMII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 0)
+        .ID(phy_clk_id(c, 0, 0))
     ) u_xgmii_tx (
         .clk(xgmii_tx_clk[c])
     );
     km_tb_clk #(
         .PERIOD_NS(XGMII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 1)
+        .ID(phy_clk_id(c, 0, 1))
     ) u_xgmii_rx (
         .clk(xgmii_rx_clk[c])
     );
     km_tb_clk #(
         .PERIOD_NS(GMII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 2)
+        .ID(phy_clk_id(c, 1, 0))
     ) u_gmii_tx (
         .clk(gmii_tx_clk[c])
     );
     km_tb_clk #(
         .PERIOD_NS(GMII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 3)
+        .ID(phy_clk_id(c, 1, 1))
     ) u_gmii_rx (
         .clk(gmii_rx_clk[c])
     );
     km_tb_clk #(
         .PERIOD_NS(MII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 4)
+        .ID(phy_clk_id(c, 2, 0))
     ) u_mii_tx (
         .clk(mii_tx_clk[c])
     );
     km_tb_clk #(
         .PERIOD_NS(MII_NS),
-        .ID(CLK_ID_PHY + 6 * c + 5)
+        .ID(phy_clk_id(c, 2, 1))
     ) u_mii_rx (
         .clk(mii_rx_clk[c])
     );

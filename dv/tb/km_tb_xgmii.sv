@@ -102,6 +102,13 @@ module km_tb_xgmii #(
     end
   end
 
+  // a parked transmit clock (km_tb_clk): the monitor saw idle up to the last edge, and the pins
+  // still hold it (a flop output changes only on an edge or a reset)
+  final
+    if (clk_parked[phy_clk_id(CH, RATE, 0)] && (mon_state != MON_IDLE || txc != 8'hFF ||
+                                                txd != {8{IDLE}}))
+      $error("xgmii ch%0d: transmit pins left idle on a parked clock", CH);
+
   // ---------------------------------------------------------------- receive driver
   logic [7:0] lane_d[$];
   logic lane_c[$];
