@@ -12,8 +12,11 @@ pargs=("$@")
 optargs=(-CFLAGS -O1); covargs=(); covrun=()
 if [ "${COVERAGE:-0}" = 1 ]; then
   covargs=(--coverage-line --coverage-user dv/coverage.vlt)
-  # -O0 for the run-once code: the coverage points' registration is one very large function
-  optargs=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0)
+  # -O0 for the run-once code: the coverage points' registration is one very large function.
+  # Link-time optimization: every assertion asks the runtime whether it is on, a call into
+  # verilated.cpp (16 % of a run at -O1) that only LTO inlines.
+  optargs=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
+    -CFLAGS -flto=2 -LDFLAGS -flto=2)
   covrun=(+verilator+coverage+file+build/$name/coverage.dat)
 fi
 out=build/$name
