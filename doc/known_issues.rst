@@ -56,6 +56,22 @@ Not built or not run
   (coverage would then not come from the whole of ``make test``), shorter runs where no target
   needs the length, one build for the RAM and FIFO unit benches. The flight top's coverage
   build alone takes 18 min of 2 cores, and this round added 51 tests.
+* Top-level simulation speed: the aim of halving the CPU time of the km_tb_top tests is not met.
+  Done: coverage builds with link-time optimization and Verilator's runtime at -O2 (each
+  assertion's query of the runtime's assertion control was an out-of-line call, 16 % of a
+  coverage run); PHY clocks of rates a case never uses are parked once traffic runs (fewer time
+  steps; ``doc/verification.rst``, Environment). Run CPU s of coverage builds on the loaded
+  machine (load about 30, so CPU times run high), main / new build with ``+no_clk_park`` / new
+  build: tb_be_loop 16.95 / 13.32 / 12.14 and tb_pcap 62.32 / 49.87 / 41.97 side by side (the
+  last pcap run 5 min earlier); tb_sync_sc 231.7 (main, 90 min earlier at load 20-27) / 142.5 /
+  133.9 with the same measured sync error as main. All passed. Not measured: plain builds
+  (unchanged, -O1), the flight build and tests, the long runs (tb_tx_tt_1g, tb_commit_load,
+  tb_tx_tt_10g) and the whole of ``make test``; the bench coverage build took 42 min wall with
+  link-time optimization at that load, the build without it had not finished after 53 min.
+  Left: most clk_core logic sits in Verilator's 'act' region because of something in km_tb_top,
+  not the RTL (TB_FINDINGS.md), so its NBAs run through shadow copies; dut_now() interpolates
+  the block's time at half rate between core edges (error 0 to -1 ns in every PHY-side stamp,
+  not fixed here).
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every

@@ -23,8 +23,14 @@ Environment
 
 * Clocks: clk_core 500 MHz, clk_wb 200 MHz and six PHY clocks per channel (156.25, 125, 25 MHz,
   each direction), every one with its own offset of up to ±100 ppm and start phase from the seed.
+  Once traffic runs, a PHY clock of a rate that no configuration of the case gives its channel
+  stops low for good (parked, ``km_tb_clk_idle`` in ``km_tb_phy.c``; the spec's unused adapter,
+  units/phy.rst), which saves its time steps; not in cases that reset the block in the middle,
+  stop a clock of the channel, force a frame's rate or let the partner follow commits.
+  ``+no_clk_park`` keeps every clock running. The transmit pins of a parked adapter must still
+  be idle at the end of the run.
 * PHY models: one per rate per channel; the configured rate carries the network's frames, the
-  others idle. Transmit monitors decode /S/ (lane 0 or 4), preamble, /T/, /E/, TX_EN/TX_ER and
+  others idle or are parked. Transmit monitors decode /S/ (lane 0 or 4), preamble, /T/, /E/, TX_EN/TX_ER and
   time-stamp the start of frame; receive drivers put /S/ on lane 0 or 4, inject /E/ or RX_ER,
   keep a 12-byte gap and report the SFD time at the pins.
 * Local time of the block: the time base's broadcast (``u_dut.time_all_time``, define
@@ -1114,7 +1120,10 @@ cover points     each SVA cover property (over all its instances and parameteriz
   and package functions carry no points; such arms stay in the figures as missed
   (``doc/known_issues.rst``). Constant functions, run only at elaboration, are waived.
 * In coverage builds the run-once C++ (Verilator's slow files, among them the registration of
-  every coverage point in one function) is compiled at -O0, the rest at -O1 as in plain builds.
+  every coverage point in one function) is compiled at -O0, the per-cycle code and Verilator's
+  runtime at -O2, all with link-time optimization: each assertion's check of the runtime's
+  assertion control (``assertCtlGet``, 16 % of a coverage run of tb_sync_sc without it) is then
+  inlined. Plain builds stay at -O1 without it.
 
 Not yet covered
 ---------------
