@@ -15,8 +15,10 @@ NBAs go through __Vdly shadows: each flop with an enable is copied to its shadow
 edge ("pre" functions on the ext triggers) and back in the 'nba' region (nba_sequent__TOP__0/2/3).
 It costs no extra evaluation: each act body runs once per edge, the trigger loop ends after one
 more pass. What it costs is the copies: eval_body__act's own time 7.7 %, the pre functions
-about 5 %, nba_sequent__TOP__0/2/3 17 % in perf of tb_sync_sc (plain build); with the logic in
-'nba' Verilator orders readers before writers and drops most shadows.
+about 4 % in perf of tb_sync_sc (plain build), plus the copies back among the nba_sequent
+functions (17 % together, not split); with the logic in 'nba' Verilator orders readers before
+writers and drops most shadows (seen in the small designs below). Not measured: the speed with
+the logic in 'nba'.
 
 Verilations run to find the cause (C++ not compiled, act_sequent lines counted):
 
