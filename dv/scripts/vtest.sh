@@ -14,9 +14,10 @@ if [ "${COVERAGE:-0}" = 1 ]; then
   covargs=(--coverage-line --coverage-user dv/coverage.vlt)
   # -O0 for the run-once code: the coverage points' registration is one very large function.
   # Link-time optimization: every assertion asks the runtime whether it is on, a call into
-  # verilated.cpp (16 % of a run at -O1) that only LTO inlines.
-  optargs=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0
-    -CFLAGS -flto=2 -LDFLAGS -flto=2)
+  # verilated.cpp (16 % of a run at -O1) that only LTO inlines. VTEST_LTO=0 (the unit benches,
+  # whose runs are short): no LTO, so the runtime's objects can come from ccache.
+  optargs=(-MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS OPT_SLOW=-O0)
+  [ "${VTEST_LTO:-1}" = 0 ] || optargs+=(-CFLAGS -flto=2 -LDFLAGS -flto=2)
   covrun=(+verilator+coverage+file+build/$name/coverage.dat)
 fi
 out=build/$name

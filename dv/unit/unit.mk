@@ -1,7 +1,7 @@
 # Build settings shared by the unit and formal_sva benches, whose runs are short next to their
 # builds. The Verilator runtime is the same C++ in every bench: ccache compiles it once.
 UNIT_CCACHE := $(if $(shell command -v ccache),ccache)
-UNIT_VTEST = OBJCACHE=$${OBJCACHE:-$(UNIT_CCACHE)} \
+UNIT_VTEST = VTEST_LTO=0 OBJCACHE=$${OBJCACHE:-$(UNIT_CCACHE)} \
   CCACHE_DIR=$${CCACHE_DIR:-$(CURDIR)/$(BUILD)/ccache} dv/scripts/vtest.sh
 # Coverage builds compile the per-cycle C++ at -O2 (vtest.sh). A bench whose run takes seconds
 # builds it at -O0 (unit_sync_engine on 2 cores: 232 CPU s of build and run at -O2, 81 at -O0,
