@@ -9,6 +9,8 @@ module km_crc32_64 (
   localparam int CRC_W = 32;
   localparam int NUM_LANES = 8;
   localparam int DATA_W = 8 * NUM_LANES;
+  localparam int CRC_LANES = CRC_W / 8;
+  localparam int SHIFT_W = $clog2(NUM_LANES);
   localparam logic [CRC_W-1:0] POLY = 32'hEDB8_8320;
 
   typedef logic [CRC_W-1:0] crc_t;
@@ -24,44 +26,49 @@ module km_crc32_64 (
     return c;
   endfunction
 
-  // The update is linear over GF(2): output bit j after num_bytes bytes is the XOR of the
-  // input bits whose single-bit response has bit j set.
-  function automatic crc_t crc_mask(int num_bytes, crc_bit_t j);
-    crc_t mask = '0;
-    for (int k = 0; k < CRC_W; k++) begin
-      crc_t r = crc_serial(crc_t'(1) << k, '0, num_bytes);
-      mask[k] = r[j];
-    end
-    return mask;
-  endfunction
-
-  function automatic data_t data_mask(int num_bytes, crc_bit_t j);
+  // The update from state 0 is linear over GF(2): output bit j after eight bytes is the XOR of
+  // the data bits whose single-bit response has bit j set.
+  function automatic data_t data_mask(crc_bit_t j);
     data_t mask = '0;
-    for (int k = 0; k < 8 * num_bytes; k++) begin
-      crc_t r = crc_serial('0, data_t'(1) << k, num_bytes);
+    for (int k = 0; k < DATA_W; k++) begin
+      crc_t r = crc_serial('0, data_t'(1) << k, NUM_LANES);
       mask[k] = r[j];
     end
     return mask;
   endfunction
 
-  // One flat XOR tree per output bit and byte count, all in parallel; be_i only picks one.
-  crc_t crc_len[NUM_LANES];  // [n] = CRC after n + 1 bytes
+  // As in the table-driven CRC, the state folds onto the first four data bytes, and what is not
+  // yet shifted out (fewer than four bytes) passes on as crc >> 8n. From state 0, leading zero
+  // bytes leave the state 0, so n bytes moved up to end at lane 7 give the n-byte update: one
+  // eight-byte XOR tree serves every byte count.
+  logic  [SHIFT_W-1:0] pad_lanes;  // 8 - n, the lanes above the top enabled one
+  data_t               fold;
+  data_t               aligned;
+  crc_t                tree;
+  crc_t                carry;
 
-  for (genvar n = 0; n < NUM_LANES; n++) begin : g_len
-    for (genvar j = 0; j < CRC_W; j++) begin : g_bit
-      localparam crc_t CRC_MASK = crc_mask(n + 1, crc_bit_t'(j));
-      localparam data_t DATA_MASK = data_mask(n + 1, crc_bit_t'(j));
-      assign crc_len[n][j] = ^(crc_i & CRC_MASK) ^ ^(data_i & DATA_MASK);
-    end
-  end
-
-  // Contiguous enables: exactly n + 1 bytes when lane n is the top enabled lane.
   always_comb begin
-    crc_o = be_i[0] ? '0 : crc_i;
-    for (int n = 0; n < NUM_LANES - 1; n++) begin
-      crc_o |= {CRC_W{be_i[n] & ~be_i[n+1]}} & crc_len[n];
+    pad_lanes = '0;
+    for (int n = 0; n < NUM_LANES; n++) begin
+      pad_lanes = pad_lanes + SHIFT_W'(!be_i[n]);
     end
-    crc_o |= {CRC_W{be_i[NUM_LANES-1]}} & crc_len[NUM_LANES-1];
   end
+
+  assign fold    = data_i ^ data_t'(crc_i);
+  assign aligned = fold << (8 * pad_lanes);
+
+  for (genvar j = 0; j < CRC_W; j++) begin : g_bit
+    localparam data_t DATA_MASK = data_mask(crc_bit_t'(j));
+    assign tree[j] = ^(aligned & DATA_MASK);
+  end
+
+  always_comb begin
+    carry = '0;
+    for (int n = 0; n < CRC_LANES - 1; n++) begin
+      carry |= {CRC_W{be_i[n] & ~be_i[n+1]}} & (crc_i >> (8 * (n + 1)));
+    end
+  end
+
+  assign crc_o = be_i[0] ? (tree ^ carry) : crc_i;
 
 endmodule
