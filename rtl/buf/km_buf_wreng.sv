@@ -40,12 +40,12 @@ module km_buf_wreng
   localparam int BIDX_W = $clog2(BEATS_PER_CELL);
   localparam int LANE_W = $clog2(BEATS_PER_WORD);
 
+  // word FIFO slot: the beats gather in place, the rest is written with the word's last beat
   typedef struct packed {
-    logic              tag;
-    logic              bank;
-    km_cell_t          addr;
-    logic [WORD_W-1:0] data;
-  } word_t;
+    logic     tag;
+    logic     bank;
+    km_cell_t addr;
+  } word_meta_t;
 
   // ---------------------------------------------------------------- spare cell
   logic     spare_vld_q;
@@ -67,36 +67,36 @@ module km_buf_wreng
   end
 
   // ---------------------------------------------------------------- frame state
-  logic                                       open_q;
-  logic                                       tag_q;
-  logic                                       closed_tag_q;
-  logic                                       ovf_q;
-  km_cell_t                                   cur_cell_q;
-  km_cell_t                                   head_q;
-  km_cell_t                                   tail_q;
-  logic      [        BIDX_W-1:0]             beat_idx_q;
-  km_ncell_t                                  ncells_q;
-  km_ncell_t                                  closed_ncells_q;
-  logic      [BEATS_PER_WORD-1:0][BEAT_W-1:0] gword_q;
-  logic      [        LANE_W-1:0]             lane;
-  logic                                       cell_end;
-  logic                                       next_cell;
-  logic                                       beat_acc;
-  logic                                       word_push;
-  word_t                                      word_new;
+  logic                                                         open_q;
+  logic                                                         tag_q;
+  logic                                                         closed_tag_q;
+  logic                                                         ovf_q;
+  km_cell_t                                                     cur_cell_q;
+  km_cell_t                                                     head_q;
+  km_cell_t                                                     tail_q;
+  logic       [     BIDX_W-1:0]                                 beat_idx_q;
+  km_ncell_t                                                    ncells_q;
+  km_ncell_t                                                    closed_ncells_q;
+  logic       [     LANE_W-1:0]                                 lane;
+  logic                                                         cell_end;
+  logic                                                         next_cell;
+  logic                                                         beat_acc;
+  logic                                                         word_push;
+  word_meta_t                                                   word_new;
 
   // link write pending
-  logic                                       lw_pend_q;
-  logic                                       lw_tag_q;
-  km_cell_t                                   lw_addr_q;
-  km_cell_t                                   lw_data_q;
+  logic                                                         lw_pend_q;
+  logic                                                         lw_tag_q;
+  km_cell_t                                                     lw_addr_q;
+  km_cell_t                                                     lw_data_q;
 
   // word FIFO
-  word_t     [   WFIFO_DEPTH-1:0]             wfifo_q;
-  logic      [      WFIFO_AW-1:0]             wfifo_rd_q;
-  logic      [      WFIFO_AW-1:0]             wfifo_wr_q;
-  logic      [        WFIFO_AW:0]             wfifo_cnt_q;
-  logic                                       word_pop;
+  word_meta_t [WFIFO_DEPTH-1:0]                                 wfifo_q;
+  logic       [WFIFO_DEPTH-1:0][BEATS_PER_WORD-1:0][BEAT_W-1:0] wdata_q;
+  logic       [   WFIFO_AW-1:0]                                 wfifo_rd_q;
+  logic       [   WFIFO_AW-1:0]                                 wfifo_wr_q;
+  logic       [     WFIFO_AW:0]                                 wfifo_cnt_q;
+  logic                                                         word_pop;
 
   assign lane = beat_idx_q[LANE_W-1:0];
   assign cell_end = (beat_idx_q == BIDX_W'(BEATS_PER_CELL - 1));
@@ -111,11 +111,9 @@ module km_buf_wreng
   assign word_push = beat_acc && !ovf_q && ((lane == LANE_W'(BEATS_PER_WORD - 1)) || beat_last_i);
 
   always_comb begin
-    word_new.tag = tag_q;
+    word_new.tag  = tag_q;
     word_new.bank = beat_idx_q[BIDX_W-1];
     word_new.addr = cur_cell_q;
-    word_new.data = gword_q;
-    word_new.data[lane*BEAT_W+:BEAT_W] = beat_data_i;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,8 +158,10 @@ module km_buf_wreng
     end
   end
 
+  // A beat is taken only below a full FIFO, so the slot at the write pointer is free: the word
+  // gathers there and needs no register of its own.
   always_ff @(posedge clk) begin
-    if (beat_acc) gword_q[lane] <= beat_data_i;
+    if (beat_acc) wdata_q[wfifo_wr_q][lane] <= beat_data_i;
   end
 
   // ---------------------------------------------------------------- link write
@@ -191,7 +191,7 @@ module km_buf_wreng
     sram_o.we = 1'b1;
     sram_o.bank = wfifo_q[wfifo_rd_q].bank;
     sram_o.addr = wfifo_q[wfifo_rd_q].addr;
-    sram_o.wdata = wfifo_q[wfifo_rd_q].data;
+    sram_o.wdata = wdata_q[wfifo_rd_q];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
