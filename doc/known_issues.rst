@@ -397,10 +397,11 @@ Weaknesses
   cycles (was 5), a SKEW read answers a cycle later.
 * ``km_host_if``: the table bus opens NUM_VL cycles after reset (flight about 2 µs); host
   window accesses wait for it, within the Wishbone request FIFO.
-* Area: ``make synth CFG=bench`` gives 423,308 standard cells and 50 macros after the RAM mapping
-  (about 730,000 to 790,000 before it), against the goal of 300,000. One attempt so far (the
-  mapping); what is left is logic: by a generic mapping km_sch_proj (44,830 cells in two
-  instances), km_crc32_64 (18,910 in five) and km_buf_wreng (18,850 in five) lead. Not reduced.
+* Area: ``make synth CFG=bench`` gave 423,308 standard cells and 50 macros after the RAM mapping
+  (about 730,000 to 790,000 before it), against the goal of 300,000. What is left is logic; a
+  hierarchical generic mapping per module is in ``units/ram.rst`` (bench cell estimate). Second
+  attempt: km_crc32_64 and km_buf_wreng reduced, 5.0 % of the generic count; the flow's count
+  on that RTL is not yet measured. The goal is not met.
 * Shared VL table (``design_review.rst`` V3, V5): ``vlt_old_busy`` is combinational over the
   cycle's s0 lookups, a path from the ingress through the table into the commit's release and
   the host's table-bus grant that is not timed on its own; the answers carry no sequence

@@ -30,7 +30,8 @@ km_buf_sram    two km_ram_1p banks, a two-tier round-robin arbiter per bank
 km_buf_cells   link RAM, free lists A and B, spare-cell FIFO, descriptor RAM, pools, release pipeline
 km_buf_vltab   VL FLAGS and SIZE words (two banks), table bus, lookups, SN RAM, disable flush
 km_buf_settle  commit settle of the TT rings: copies, RC moves, flushes (below)
-km_buf_wreng   beat-to-word gathering, cell chaining, one spare cell (used by txw and rxw)
+km_buf_wreng   beat-to-word gathering in the word FIFO slot, cell chaining, one spare cell
+               (used by txw and rxw)
 km_buf_txw     host TX writer, one per class: reservation, checks, pad and SN, bind, hand-off
 km_buf_rxw     RX writer per channel: reservation with head cell, beats, fin
 km_buf_dist    pushes admitted TT/BE frames and shaper releases to every channel of the mask
@@ -127,7 +128,9 @@ take its last NUM_CH cells. Host readers, last on the link read port, get the cy
 (about 0.05 a cycle at full host write load). Every writer keeps one spare cell: a new cell is
 the spare and the spare is refilled in the background. An RX writer never meets a cell boundary
 without its spare (asserted: its spare comes back within a cell time at 10G, and no beat is
-lost); a host writer can, and holds ready low until it has one.
+lost); a host writer can, and holds ready low until it has one. Beats gather in place in the
+writer's four-word FIFO (a beat is taken only while a slot is free); lanes of a last word past
+the frame keep that slot's old bytes, which no reader passes on.
 
 Release pipeline. Issue reads the descriptor; s1 gets the word, s2 holds it in a register and
 decides: refcount write-back, or a free. A free hands head, tail, count and pool to a two-entry

@@ -25,6 +25,12 @@ km_tx_mac_pack     writes chunks of up to 8 bytes at any lane of a 16-lane windo
 km_tx_mac_pause    PAUSE timer
 =================  ==========================================================================
 
+``km_crc32_64`` (both MACs and the commit image check) takes 1 to 8 bytes a cycle through one
+eight-byte XOR tree: the state is XORed onto the first four bytes, the ``n`` bytes are moved up to
+end at lane 7 (leading zero bytes leave a zero state unchanged), and for ``n < 4`` the state
+bits not yet shifted out pass on as ``crc >> 8n``, as in the table-driven form. Same function as
+one tree per byte count, in about a quarter of the gates.
+
 The framer turns each frame into chunks, one per cycle:
 
 =========  ==================================================  =======================
