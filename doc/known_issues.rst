@@ -59,19 +59,24 @@ Not built or not run
 * Top-level simulation speed: the aim of halving the CPU time of the km_tb_top tests is not met.
   Done: coverage builds with link-time optimization and Verilator's runtime at -O2 (each
   assertion's query of the runtime's assertion control was an out-of-line call, 16 % of a
-  coverage run); PHY clocks of rates a case never uses are parked once traffic runs (fewer time
-  steps; ``doc/verification.rst``, Environment). Run CPU s of coverage builds on the loaded
-  machine (load about 30, so CPU times run high), main / new build with ``+no_clk_park`` / new
-  build: tb_be_loop 16.95 / 13.32 / 12.14 and tb_pcap 62.32 / 49.87 / 41.97 side by side (the
-  last pcap run 5 min earlier); tb_sync_sc 231.7 (main, 90 min earlier at load 20-27) / 142.5 /
-  133.9 with the same measured sync error as main. All passed. Not measured: plain builds
-  (unchanged, -O1), the flight build and tests, the long runs (tb_tx_tt_1g, tb_commit_load,
-  tb_tx_tt_10g) and the whole of ``make test``; the bench coverage build took 42 min wall with
-  link-time optimization at that load, the build without it had not finished after 53 min.
-  Left: most clk_core logic sits in Verilator's 'act' region because of something in km_tb_top,
-  not the RTL (TB_FINDINGS.md), so its NBAs run through shadow copies; dut_now() interpolates
-  the block's time at half rate between core edges (error 0 to -1 ns in every PHY-side stamp,
-  not fixed here).
+  coverage run by perf); PHY clocks of rates a case never uses are parked once traffic runs
+  (fewer time steps; ``doc/verification.rst``, Environment). Run CPU s of coverage builds on the
+  loaded machine (load about 30), main / new build with ``+no_clk_park`` / new build: tb_be_loop
+  16.95 / 13.32 / 12.14, tb_pcap 62.32 / 49.87 / 41.97, tb_sync_sc 231.7 (main, 90 min earlier)
+  / 142.5 / 133.9, with the same measured sync error as main. The bench coverage build with
+  link-time optimization on cores 0-1 alone: 356 s wall, 691 CPU s (tb_be_loop's run 14.2 s);
+  main's, unpinned on a quieter machine, 533 s wall.
+* Most clk_core logic sits in Verilator's 'act' region in km_tb_top builds (about 89,000 lines
+  of act C++; none when km_top is verilated alone, with or without ``--timing``), so its
+  non-blocking assignments run through shadow copies, about 12 % of a run by perf plus part of
+  the 'nba' functions' 17 %. Ruled out by experiment: the DPI exports and context imports, the
+  probes into u_dut, a flop driving another domain's reset, assertions with ``disable iff``.
+  Not isolated: the PHY and host models' processes, the gated-clock loop, the negedge core block.
+* Testbench fault, not fixed: ``dut_now()`` (km_tb_top's negedge clk_core block) takes twice the
+  negedge-to-negedge time as the core period and so advances the block's time at half rate
+  between edges: every PHY-side stamp that uses it (start of frame at the transmit pins, SFD at
+  the receive pins) carries an error uniform in [-1, 0] ns. The TT start-of-frame figures
+  (README) carry it; the fix moves measured figures by up to 1 ns and needs a whole-suite run.
 * Later work named by the requirements (COM/MON pair, ECC, AXI4 DMA, 1000BASE-X PCS, voting,
   external time reference): not started.
 * The last ``make test`` of the receive and statistics changes was not run to its end: every
