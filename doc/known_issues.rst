@@ -195,14 +195,13 @@ Not covered by a project test
 Timing
 ------
 
-* ``make synth`` on the mapped RTL (commit 758cf86), no wires, ideal clocks, hold repaired by the
-  flow's delay cells (457 in flight, 1,310 in bench; BC hold -15.6 / -20.3 ps before them, flop
-  to macro write-data pins): WC setup fails, flight -41.4 ps and bench -59.9 ps, from the commit
-  sequencer's bank state through the TT lateness queue's deadline and projection adds
-  (``u_tt_sched.u_late.ent_q``). km_sch_late now registers the push before those adds; that RTL
-  passes its tests but was not synthesized again, so no run shows the block clean. Next worst in
-  flight +20.4 ps. The hold repair is done before placement, where the layout flow would do it
-  after the clock tree.
+* ``make synth`` (flight) on the RTL of commit b8c2a08, with the km_sch_late register stage:
+  no negative slack at either corner, WC setup +87.3 ps (the commit sequencer's target into the
+  TT commit stage's cycle bound), BC hold 0.0 ps after 461 of the flow's delay cells (-12.4 ps
+  before them, flop to macro write-data pins). Not in that run: the later km_crc32_64 and
+  km_buf_wreng changes. Bench was last timed on commit 758cf86, before the km_sch_late stage:
+  WC setup -59.9 ps on the path that stage cuts. No wires, ideal clocks; the hold repair is done
+  before placement, where the layout flow would do it after the clock tree.
 * Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
   up across two units in the worst case; the unit-to-unit paths are timed in full only by the
   top's synthesis, without wires.
