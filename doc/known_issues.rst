@@ -34,10 +34,10 @@ Not built or not run
   that leaves reset unknown. ``gate_test`` (the be_loop case on the netlist in Verilator) was
   not run on the bench netlist: its build was estimated at over an hour and more memory than
   was free beside the other runs; it ran only with the RTL standing in for the netlist.
-* Mutants waived (``dv/mutants/mutants.tsv``): m05, the transmit gearbox's byte count one low
-  (no test times a lower frame's decision to the PHY cycle where the fill is one word low). m07
-  (the commit controller's walk-error code) is killed by tb_commit_count now that the count
-  words keep the host's value.
+* Mutants: no row is waived. The 14 rows once on top-level tests are on seven unit benches
+  (``dv/unit/mutants``), each shown to kill its row; those benches run only in ``make mutants``
+  (once, on the unmutated copy), not in ``make test``, so their coverage is not in the figures.
+  The 16 rows left on their tests were not run again under the changed script before the CI run.
 * ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
   (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
   20, 100; the generator now writes 17, 21, 101). The committed cases were kept.

@@ -1836,46 +1836,72 @@ tb_commit_count         bench    dispatch and acceptance count words of NUM_SCHE
                                  NUM_ACC + 1 on one channel refused with codes 2 and 5
 ======================  =======  ==========================================================
 
-Results of the last full run (``taskset -c 0,1``, cold cache, 28 min 30 s; the run before,
-35 min 38 s, had m26 surviving tb_pcap, which then got unit_phy_rx_gearbox):
+Unit benches that kill the rows once run on the top-level bench (``dv/unit/mutants``, expected
+values from the register map, the specification and the unit documents). They are not in
+``make test``: ``make mutants`` runs each once on the unmutated copy, so CI runs them there.
+
+======================  =======  ==========================================================
+test                    config   checks
+======================  =======  ==========================================================
+unit_host_regs          bench    reset values, per-rate arrays written and read back, the
+                                 TIME_LO/TIME_HI latch, COMMIT_STATUS fields, RO errors
+unit_host_commit        bench    km_host_commit with image checker and sequencer on a
+                                 table-bus model: codes 2, 5, 1, 12 and 15, free-by words at
+                                 dmin and 1 ns past it; CRC by zlib
+unit_stats_port         bench    event bursts on every channel, each counter word read in a
+                                 quiet gap; octet LO/HI pairs, write clear, read-and-clear
+unit_phy_tx_gearbox     bench    random XGMII words out as bytes, lane 0 first, hold on lane 0,
+                                 the held byte count every cycle
+unit_phy_byte_tx        bench    GMII frames from a FIFO model, held and not; a held frame's
+                                 first byte only after its launch
+unit_phy_rx_mux         bench    frames with idles, SFD toggles before or after the start
+                                 word; every frame whole, one SFD pulse per frame
+unit_ing_vltab          bench    shadow-bank writes of every VL's words, JIT read-back,
+                                 lookups on each channel after a swap and during TRANSITION
+======================  =======  ==========================================================
+
+Verdicts (line numbers as drawn): the 14 rows now on the unit benches above from
+``mutants.sh`` on those rows alone (2 jobs, 14 killed, 707 s), each bench passing on the
+unmutated copy; the other 17 from the last full run on the earlier table (``taskset -c 0,1``,
+cold cache, 28 min 30 s), m05 then waived on tb_pcap:
 
 ====  ========  =================================  ========================  ======================
 id    kind      line                               test                      verdict
 ====  ========  =================================  ========================  ======================
 m01   control   buf/km_buf_rd.sv:100               unit_buf_mgr              killed
 m02   control   buf/km_buf_vltab.sv:143            unit_buf_mgr              killed
-m03   control   stats/km_stats_port.sv:181         tb_be_loop                killed
-m04   control   host/km_host_commit.sv:200         tb_tx_free_by_edge_1g     killed
-m05   control   phy/km_phy_tx_gearbox.sv:60        tb_pcap                   waived
-m06   control   phy/km_phy_byte_tx.sv:144          tb_pcap                   killed
-m07   control   host/km_host_commit.sv:694         tb_tx_free_by_edge_1g     waived
+m03   control   stats/km_stats_port.sv:181         unit_stats_port           killed
+m04   control   host/km_host_commit.sv:200         unit_host_commit          killed
+m05   control   phy/km_phy_tx_gearbox.sv:60        unit_phy_tx_gearbox       killed
+m06   control   phy/km_phy_byte_tx.sv:144          unit_phy_byte_tx          killed
+m07   control   host/km_host_commit.sv:694         unit_host_commit          killed
 m08   control   rx/km_redundancy.sv:275            unit_redundancy           killed
 m09   control   time/km_sync_eval.sv:47            unit_sync_engine          killed
 m10   control   rx/km_red_vltab.sv:64              unit_redundancy           killed
-m11   control   rx/km_ing_vltab.sv:140             tb_rx_frag                killed
+m11   control   rx/km_ing_vltab.sv:140             unit_ing_vltab            killed
 m12   control   time/km_sync_eval.sv:66            unit_sync_engine          killed
-m13   control   host/km_host_regs.sv:461           tb_pcap                   killed
+m13   control   host/km_host_regs.sv:461           unit_host_regs            killed
 m14   control   phy/km_phy_xgmii_tx.sv:115         eqy                       equivalent (eqy)
-m15   control   host/km_host_commit.sv:278         tb_tx_free_by_edge_1g     killed
-m16   data      phy/km_phy_rx_mux.sv:129           tb_be_loop                killed
+m15   control   host/km_host_commit.sv:278         unit_host_commit          killed
+m16   data      phy/km_phy_rx_mux.sv:129           unit_phy_rx_mux           killed
 m17   data      buf/km_buf_rxw.sv:174              unit_buf_mgr              killed
-m18   data      host/km_host_regs.sv:220           tb_reg_reset              killed
+m18   data      host/km_host_regs.sv:220           unit_host_regs            killed
 m19   data      time/km_sync_select.sv:256         unit_sync_engine_flight   killed
 m20   data      time/km_sync_select.sv:249         unit_sync_engine          killed
-m21   data      host/km_host_regs.sv:271           tb_tx_free_by_edge_1g     killed
+m21   data      host/km_host_regs.sv:271           unit_host_regs            killed
 m22   data      buf/km_buf_settle.sv:369           unit_buf_mgr              killed
-m23   data      host/km_host_regs.sv:93            tb_reg_reset              killed
+m23   data      host/km_host_regs.sv:93            unit_host_regs            killed
 m24   data      buf/km_buf_txw.sv:237              eqy                       equivalent (eqy, 3 sets)
 m25   data      mac/km_rx_mac.sv:223               unit_rx_mac               killed
 m26   data      phy/km_phy_rx_gearbox.sv:64        unit_phy_rx_gearbox       killed
-m27   data      host/km_host_imgchk.sv:276         tb_tx_free_by_edge_1g     killed
+m27   data      host/km_host_imgchk.sv:276         unit_host_commit          killed
 m28   data      sched/km_sch_pcf_tx.sv:75          unit_tt_sched             killed
 m29   data      time/km_sync_select.sv:66          unit_sync_engine          killed
-m30   data      stats/km_stats_port.sv:178         tb_be_loop                killed
+m30   data      stats/km_stats_port.sv:178         unit_stats_port           killed
 k1    control   mac/km_rx_mac.sv:241               unit_rx_mac               killed
 ====  ========  =================================  ========================  ======================
 
 Control 15, datapath 15 as drawn (the draw's own split: a line counts as control on a
 condition, compare, case or select, or a valid, ready, enable, state or counter target). The
-two waivers and their reasons are in the table; m14 (case selector state_nxt for state_q, read
+table has no waiver left; m14 (case selector state_nxt for state_q, read
 after its default) and m24 (the writer's unused VL words set to ones) are proved equivalent.
