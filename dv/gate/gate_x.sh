@@ -20,6 +20,14 @@ else
 fi
 echo "netlist: $netlist ($(grep -c '_ASAP7_75t_R ' "$netlist") cells)" | tee "$out/netlist.txt"
 models=$(python3 dv/gate/icarus_models.py dv/macro/files.f "$out/macro") || fail "macro models"
+# the macro checks first: every expected error raised, and none on a known access
+# shellcheck disable=SC2086  # word list
+iverilog -g2012 -o "$out/models.vvp" -s km_gate_x_models dv/gate/km_gate_x_models.sv $models \
+  > "$out/models.log" 2>&1 && vvp -n "$out/models.vvp" >> "$out/models.log" 2>&1 &&
+  grep -q "gate_x models: done" "$out/models.log" || fail "macro check run"
+diff <(sed -n 's/^expect: //p' "$out/models.log" | sort) \
+  <(sed -n 's/^ERROR: [^ ]*: //p' "$out/models.log" | sort) > "$out/models.diff" ||
+  { cat "$out/models.diff"; fail "macro checks: raised and expected errors differ"; }
 # shellcheck disable=SC2086  # word lists
 /usr/bin/time -f "compile %e s, %M kB" -o "$out/time.compile" \
   iverilog -g2012 -o "$out/sim.vvp" -s "$top" "$harness" "$netlist" $models $GATE_CELLS \

@@ -8,10 +8,22 @@ import sys
 
 ASSERT_RE = re.compile(
     r"assert property \(@\(posedge (\w+)\)\s*(.*?)\)\s*else\s*(\$error\(.*?\));", re.S)
+ISUNKNOWN_CONCAT_RE = re.compile(r"\$isunknown\(\{([^{}]*)\}\)")
+
+
+def split_isunknown(expr):
+    """$isunknown({a, b}) as $isunknown(a) || $isunknown(b): Icarus 13 scans the whole last
+    32-bit word of the value, and for a concatenation the bits above its width are not always
+    zero, so a known write can read as unknown. Each operand here is a whole port."""
+    def one_each(m):
+        parts = [p.strip() for p in m.group(1).split(",")]
+        return "(" + " || ".join(f"$isunknown({p})" for p in parts) + ")"
+    return ISUNKNOWN_CONCAT_RE.sub(one_each, expr)
 
 
 def immediate(m):
     clk, prop, action = m.group(1), " ".join(m.group(2).split()), m.group(3)
+    prop = split_isunknown(prop)
     if "|->" in prop:
         cond, check = (s.strip() for s in prop.split("|->"))
         return f"always @(posedge {clk}) if (({cond}) && !({check})) {action};"
@@ -31,6 +43,8 @@ def main():
         text, count = ASSERT_RE.subn(immediate, text)
         if "assert property" in text:
             sys.exit(f"icarus_models.py: an assertion in {src} is not in the expected form")
+        if ISUNKNOWN_CONCAT_RE.search(text):
+            sys.exit(f"icarus_models.py: $isunknown of a concatenation left in {src}")
         dst = os.path.join(out, os.path.basename(src))
         with open(dst, "w") as f:
             f.write(f"// Icarus copy of {src} by dv/gate/icarus_models.py ({count} assertions "

@@ -100,6 +100,7 @@ module km_top
   km_bank_t     host_all_bank;
   km_tbus_req_t host_all_tbus;
   km_tbus_rsp_t sta_host_tbus;
+  km_tbus_rsp_t all_host_tbus;
 
   km_top_netlist u_netlist (
       .clk_core            (clk_core),

@@ -153,10 +153,12 @@ module km_gate_x #(
       "mii_tx_en_o, mii_tx_er_o"
   };
 
+  // $isunknown on whole nets only: Icarus 13 can report a known part-select or concatenation
+  // as unknown (bits above its width in the last 32-bit word); an X reduction is exact.
   function automatic bit xgmii_ctrl_unknown();
     if ($isunknown(xgmii_txc)) return 1'b1;
     for (int lane = 0; lane < NUM_CH * 8; lane++)
-    if (xgmii_txc[lane] && $isunknown(xgmii_txd[8*lane+:8])) return 1'b1;
+    if (xgmii_txc[lane] && (^xgmii_txd[8*lane+:8]) === 1'bx) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -188,22 +190,21 @@ module km_gate_x #(
     ctrl_x[6]  = $isunknown(avst_rx_sop);
     ctrl_x[7]  = $isunknown(avst_rx_eop);
     ctrl_x[8]  = xgmii_ctrl_unknown();
-    ctrl_x[9]  = $isunknown({gmii_tx_en, gmii_tx_er});
-    ctrl_x[10] = $isunknown({mii_tx_en, mii_tx_er});
+    ctrl_x[9]  = $isunknown(gmii_tx_en) || $isunknown(gmii_tx_er);
+    ctrl_x[10] = $isunknown(mii_tx_en) || $isunknown(mii_tx_er);
   end
 
-  wire data_x = $isunknown(
-      {
-        wb_dat,
-        avst_rx_data,
-        avst_rx_empty,
-        avst_rx_channel,
-        avst_rx_vl,
-        avst_rx_ts,
-        gmii_txd,
-        mii_txd
-      }
-  );
+  // an X reduction, exact on a concatenation (see xgmii_ctrl_unknown)
+  wire data_x = (^{
+      wb_dat,
+      avst_rx_data,
+      avst_rx_empty,
+      avst_rx_channel,
+      avst_rx_vl,
+      avst_rx_ts,
+      gmii_txd,
+      mii_txd
+  }) === 1'bx;
 
   // sampled every core cycle, faster than every other clock, so each output value is seen
   int cycle = 0;

@@ -34,6 +34,7 @@ SIGNALS = {
                            "active": (35, 1, "u_host_if.u_commit.active_q")}),
     "host_all_tbus": (58, {"req": (0, 58, None)}),
     "sta_host_tbus": (36, {"rsp": (0, 36, None)}),
+    "all_host_tbus": (36, {"rsp": (0, 36, None)}),
 }
 WHOLE = {
     "time_all_time": TIME_WHOLE,
@@ -42,6 +43,9 @@ WHOLE = {
                       "u_host_if.u_ctl.host_all_tbus_o",
                       "u_host_if.u_ctl.u_tbus.host_all_tbus_o", "u_host_if.u_ctl.u_tbus.req_q"],
     "sta_host_tbus": ["sta_host_tbus", "u_stats.sta_host_tbus_o", "u_stats.rsp_q"],
+    # the OR of every owner's response: combinational, so a flattened netlist may not name it
+    "all_host_tbus": ["all_host_tbus", "u_host_if.all_host_tbus_i",
+                      "u_host_if.u_ctl.all_host_tbus_i", "u_host_if.u_ctl.u_tbus.all_host_tbus_i"],
 }
 
 WIRE_RE = re.compile(r"^\s*(?:wire|input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
