@@ -1,10 +1,12 @@
 #!/bin/bash
 # The bench netlist from X in Icarus (no DPI): dv/gate/km_gate_x.sv. With GATE_UNIT=<module>,
 # that unit's own netlist (dv/gate/synth_unit.sh) under km_gate_x_<name>.sv.
-# Writes build/gate_x[_<unit>].
+# GATE_X_NO_RESET=1: reset never asserted, a run that must fail. Writes build/gate_x[_<unit>].
 set -u
 unit=${GATE_UNIT:-}
 out=build/gate_x${unit:+_$unit}
+defs=()
+[ "${GATE_X_NO_RESET:-0}" = 1 ] && { out=${out}_no_reset; defs=(-DKM_GATE_X_NO_RESET); }
 mkdir -p "$out"
 rm -f "$out/result"
 fail() { echo "FAIL $1" > "$out/result"; echo "gate_x: $1"; exit 1; }
@@ -30,8 +32,8 @@ diff <(sed -n 's/^expect: //p' "$out/models.log" | sort) \
   { cat "$out/models.diff"; fail "macro checks: raised and expected errors differ"; }
 # shellcheck disable=SC2086  # word lists
 /usr/bin/time -f "compile %e s, %M kB" -o "$out/time.compile" \
-  iverilog -g2012 -o "$out/sim.vvp" -s "$top" "$harness" "$netlist" $models $GATE_CELLS \
-  > "$out/compile.log" 2>&1 || { tail -n 20 "$out/compile.log"; fail "compile"; }
+  iverilog -g2012 "${defs[@]}" -o "$out/sim.vvp" -s "$top" "$harness" "$netlist" $models \
+  $GATE_CELLS > "$out/compile.log" 2>&1 || { tail -n 20 "$out/compile.log"; fail "compile"; }
 /usr/bin/time -f "run %e s, %M kB" -o "$out/time.run" \
   timeout "${GATE_TIMEOUT:-7200}" vvp -n "$out/sim.vvp" > "$out/run.log" 2>&1
 rc=$?

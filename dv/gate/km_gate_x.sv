@@ -14,7 +14,11 @@ module km_gate_x #(
   logic xgmii_clk = 1'b0;
   logic gmii_clk = 1'b0;
   logic mii_clk = 1'b0;
+`ifdef KM_GATE_X_NO_RESET
+  logic rst_n = 1'b1;  // negative control: reset never asserted, so flops and RAM controls stay X
+`else
   logic rst_n = 1'b0;
+`endif
   always #1.0 clk_core = ~clk_core;  // 500 MHz
   always #2.5 clk_wb = ~clk_wb;  // 200 MHz
   always #3.2 xgmii_clk = ~xgmii_clk;  // 156.25 MHz
