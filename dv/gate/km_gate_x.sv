@@ -157,8 +157,8 @@ module km_gate_x #(
       "mii_tx_en_o, mii_tx_er_o"
   };
 
-  // $isunknown on whole nets only: Icarus 13 can report a known part-select or concatenation
-  // as unknown (bits above its width in the last 32-bit word); an X reduction is exact.
+  // $isunknown on whole nets only: Icarus 13 can report a known concatenation as unknown (see
+  // icarus_models.py), and the same may hold for other computed values; an X reduction is exact.
   function automatic bit xgmii_ctrl_unknown();
     if ($isunknown(xgmii_txc)) return 1'b1;
     for (int lane = 0; lane < NUM_CH * 8; lane++)
