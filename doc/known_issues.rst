@@ -25,15 +25,19 @@ Not built or not run
   runs and the CI measurement. Not run: km_sync_engine (49,016) and every unit that holds RAMs
   (rc_shaper, redundancy, tt_sched, ingress, stats, buf_mgr), now on the new mapping; the
   whole top is not laid out.
-* Gate level (``make gate_x``, ``make gate_test``, outside CI): ``gate_x`` ran once on the
-  bench netlist of ``make synth CFG=bench`` (423,308 cells; Icarus compile 84 s and 5.2 GB,
-  run 512 s): every control output of km_top is known from core cycle 1 to 800 after reset
-  release, but the macro models reported writes with an unknown address or mask in eight RAMs
-  (rc_shaper state, buffer VL and SN words, cell links, both TX rings), so the target fails.
-  Not diagnosed: X pessimism of the cell models on the reset-time clearing writes, or a select
-  that leaves reset unknown. ``gate_test`` (the be_loop case on the netlist in Verilator) was
-  not run on the bench netlist: its build was estimated at over an hour and more memory than
-  was free beside the other runs; it ran only with the RTL standing in for the netlist.
+* Gate level (``make gate_x``, ``make gate_test``, outside CI): ``gate_x`` passes on the bench
+  netlist of ``make synth CFG=bench`` (commit 758cf86, 423,308 cells; Icarus compile 108 s and
+  5.2 GB, run 496 s): every control output of km_top is known from core cycle 1 to 800 after
+  reset release and no macro sees a write with an unknown address or mask. The eight unknown
+  writes of the first run were Icarus 13 returning 1 for ``$isunknown`` of a fully known
+  concatenation; the macro checks now test each port whole, a model bench checks the checks
+  (16 unknown-control cases raise their 16 errors, known traffic none), and a run with reset
+  never asserted fails as it must. Data outputs carry an unknown bit in every cycle; they are not
+  checked and the output was not found. ``gate_test`` (tb_be_loop's case on the netlist in
+  Verilator) has not run: its Verilator build sat 108 min at 4.7 GB in V3Inline (it recounts a
+  module's instances for every instance: 69,000 AO21, 46,000 DFFHQx4 ...), then grew past
+  7.3 GB in the inlining and was stopped with 2.9 GB left. Not tried: ``no_inline`` on the
+  standard cells.
 * Mutants: no row is waived. The 14 rows once on top-level tests are on seven unit benches
   (``dv/unit/mutants``), each shown to kill its row; those benches run only in ``make mutants``
   (once, on the unmutated copy), not in ``make test``, so their coverage is not in the figures.

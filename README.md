@@ -130,10 +130,10 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 Synthesized alone (the flow's synthesis, before layout), for choosing what to lay out:
 km_time_base 6,835 cells, km_rx_mac 7,158, km_tx_mac 8,445, km_phy_if 15,569, km_host_if
 32,171, km_sync_engine 49,016; the other units were not synthesized alone. The synthesized
-netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` ran once on the bench
-netlist (423,308 cells): every control output known from core cycle 1 to 800 after reset, but
-the macro models saw writes with an unknown address or mask in eight RAMs, so it fails (known
-issues); `gate_test` was not run on the netlist.
+netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` passes on the bench
+netlist (423,308 cells, commit 758cf86): every control output known from core cycle 1 to 800
+after reset and no RAM write with an unknown address or mask; `gate_test` has not run on the
+netlist (its Verilator build ran out of memory, known issues).
 
 ## Measured results
 
