@@ -400,8 +400,9 @@ Weaknesses
 * Area: ``make synth CFG=bench`` gave 423,308 standard cells and 50 macros after the RAM mapping
   (about 730,000 to 790,000 before it), against the goal of 300,000. What is left is logic; a
   hierarchical generic mapping per module is in ``units/ram.rst`` (bench cell estimate). Second
-  attempt: km_crc32_64 and km_buf_wreng reduced, 5.0 % of the generic count; the flow's count
-  on that RTL is not yet measured. The goal is not met.
+  attempt: km_crc32_64 and km_buf_wreng reduced, 5.0 % of the generic count; the flow then gives
+  412,040 standard cells and 50 macros (59,770 µm² standard cells), WC setup slack on clk_core
+  +173.2 ps, no negative slack at either corner. The goal is not met.
 * Shared VL table (``design_review.rst`` V3, V5): ``vlt_old_busy`` is combinational over the
   cycle's s0 lookups, a path from the ingress through the table into the commit's release and
   the host's table-bus grant that is not timed on its own; the answers carry no sequence
