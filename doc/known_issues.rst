@@ -203,8 +203,8 @@ Timing
   no negative slack at either corner, WC setup +87.3 ps (the commit sequencer's target into the
   TT commit stage's cycle bound), BC hold 0.0 ps after 461 of the flow's delay cells (-12.4 ps
   before them, flop to macro write-data pins). Not in that run: the later km_crc32_64 and
-  km_buf_wreng changes. Bench was last timed on commit 758cf86, before the km_sch_late stage:
-  WC setup -59.9 ps on the path that stage cuts. No wires, ideal clocks; the hold repair is done
+  km_buf_wreng changes. Bench (``make synth CFG=bench`` on the RTL with those changes): no
+  negative slack, WC setup +173.2 ps, BC hold 0.0 ps after 1,306 delay cells. No wires, ideal clocks; the hold repair is done
   before placement, where the layout flow would do it after the clock tree.
 * Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
   up across two units in the worst case; the unit-to-unit paths are timed in full only by the
@@ -426,7 +426,12 @@ Weaknesses
   hierarchical generic mapping per module is in ``units/ram.rst`` (bench cell estimate). Second
   attempt: km_crc32_64 and km_buf_wreng reduced, 5.0 % of the generic count; the flow then gives
   412,040 standard cells and 50 macros (59,770 µm² standard cells), WC setup slack on clk_core
-  +173.2 ps, no negative slack at either corner. The goal is not met.
+  +173.2 ps, no negative slack at either corner. The goal is not met after two attempts. Cause:
+  the logic itself. The largest left is km_sch_proj (17,569 generic cells per channel, about 80
+  adds and compares of 40 bits, each needed in the cycle it runs; sharing one datapath across
+  the queue heads would change the decision timing), then km_buf_rdeng, km_sch_held and
+  km_ing_win; 35,718 of the flow's cells are BUFx2 from its speed-oriented mapping script (a
+  flow setting, not tried). About 112,000 more cells would have to go.
 * Shared VL table (``design_review.rst`` V3, V5): ``vlt_old_busy`` is combinational over the
   cycle's s0 lookups, a path from the ingress through the table into the commit's release and
   the host's table-bus grant that is not timed on its own; the answers carry no sequence

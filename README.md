@@ -152,8 +152,8 @@ named) and `make synth`. Targets are the requirements' figures.
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 91.8 % and 92.6 %; flight: 22 of 22 (target 20), load 91.7–92.7 % | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | flight synthesis: standard cells, macros, cell area (LEF footprints) | 711,337 cells, 449 macros; 99,448 µm² standard cells + 204,854 µm² macros (synthesis count before buffering 711,786) | – | `make synth` |
 | worst slack, flight, after synthesis (high-fanout nets buffered, hold repaired, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +87.3 / +46.9 / +1,055.2 / 0.0 ps after 461 hold delay cells (BC hold −12.4 ps before them, flop to macro write-data pins); worst setup path the commit sequencer's target to the TT commit stage's cycle bound (`u_tt_sched.u_cmt.bnd_cc_q`) | ≥ 0 | `make synth` |
-| bench synthesis after the RAM mapping: standard cells, macros, area | 423,308 cells (before hold repair), 50 macros; 61,439 µm² standard cells + 16,196 µm² macros | 300,000 cells (goal) | `make synth CFG=bench` |
-| worst slack, bench, as above: WC setup / WC hold / BC setup / BC hold | −59.9 / +46.9 / +1,016.2 / 0.0 ps after 1,310 hold delay cells (BC hold −20.3 ps before them); the setup path (bank state to the TT lateness queue) got a register stage after this run, not resynthesized | ≥ 0 | `make synth CFG=bench` |
+| bench synthesis after the RAM mapping: standard cells, macros, area | 412,040 cells, 50 macros; 59,770 µm² standard cells + 16,196 µm² macros (423,308 before the second area attempt) | 300,000 cells (goal; not met) | `make synth CFG=bench` |
+| worst slack, bench, as above: WC setup / WC hold / BC setup / BC hold | +173.2 / +46.9 / +1,090.0 / 0.0 ps after 1,306 hold delay cells (BC hold −20.3 ps before them) | ≥ 0 | `make synth CFG=bench` |
 
 ### Coverage
 
@@ -194,7 +194,7 @@ A 2-core run (`taskset -c 0,1`) was stopped after 83 min with 74 of 189 tests do
 minutes allowed (known issues).
 `make formal` on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load average 12 on 8
 cores), 13 tasks, on the RTL just before the commit harness drove `old_busy_i` (then 12 PASS,
-host_commit prove UNKNOWN); in the final CI run all 13 tasks pass. The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from the run on commit 758cf86 (before the km_sch_late stage): synthesis 57 min, timing 40-55 min at 2.5-4.2 GB.
+host_commit prove UNKNOWN); in the final CI run all 13 tasks pass. The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
 `make mutants` (31 rows: 30 drawn faults and the fragment rule), in full under `taskset -c 0,1`
 from an empty `build/mutants` (cold compiler cache) on the shared 8-core machine (load 11-14):
 28 min 30 s, over the 25 min asked; it passes: of the 30 drawn faults 26 killed, 2 proved
