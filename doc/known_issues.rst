@@ -75,7 +75,16 @@ Not built or not run
   non-blocking assignments run through shadow copies, about 12 % of a run by perf plus part of
   the 'nba' functions' 17 %. Ruled out by experiment: the DPI exports and context imports, the
   probes into u_dut, a flop driving another domain's reset, assertions with ``disable iff``.
-  Not isolated: the PHY and host models' processes, the gated-clock loop, the negedge core block.
+  Found since by counting act lines on verilated copies (no C++ built): km_tb_clk's variable
+  delays. Any clock process with a delay that is not a constant (the ppm-scaled half period, the
+  seeded start phase) puts it there (83,875 act lines in bench); with every km_tb_clk a plain
+  ``forever #(PERIOD_NS / 2.0)`` 272 are left. Emptying each PHY, Avalon-ST and table-bus model
+  in turn, the reset counter, the negedge core block or the tick block changes nothing. That copy
+  (nominal clocks, no ppm, no phase, no parking) ran tb_sync_sc's plain build in 58.7 CPU s
+  against 97.3 s for main's, side by side on the loaded machine; part of it is the fewer time
+  steps of clocks whose edges coincide, not separated. The offsets and phases are needed, so the
+  change is not made: a clock built from constant delays only (a fixed half period plus
+  constant fs steps chosen per edge) would keep them; not built.
 * Testbench fault, not fixed: ``dut_now()`` (km_tb_top's negedge clk_core block) takes twice the
   negedge-to-negedge time as the core period and so advances the block's time at half rate
   between edges: every PHY-side stamp that uses it (start of frame at the transmit pins, SFD at
