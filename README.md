@@ -103,14 +103,15 @@ make COVERAGE=0 mutants
 `make pnr UNIT=<module>` lays out one unit of the bench configuration (the whole bench top is
 far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` and
 `syn/constraints.sdc` serve every unit (clocks from the unit's clock ports; chip ports with
-20 % of the cycle outside, unit-to-unit ports with 30 %; macros with the platform's 2 µm
-halo). Timing is OpenSTA on the routed layout with extracted parasitics and propagated clocks,
-WC and BC libraries. A per-channel unit is laid out once (channel 0). Cells are standard cells
-after the flow (buffers, clock tree and hold cells included, fill and taps not); slack in ps,
-worst over the unit's clocks (per clock in `build/pnr_<module>/report.txt`). No unit laid out
-so far has a macro, so the macro placement has not been exercised.
-Layouts ran one at a time (the first overlapped the last minutes of the flight timing run), on
-a machine shared with other work (load about 20 on 8 cores), which sets the run times.
+20 % of the cycle outside, unit-to-unit ports with 30 %; macros placed by the flow's macro
+placer with a 2 µm halo). Timing is OpenSTA on the routed layout with extracted parasitics and
+propagated clocks, WC and BC libraries. A per-channel unit is laid out once (channel 0); a unit
+past 40,000 cells goes by the units it instantiates. Cells are standard cells after the flow
+(buffers, clock tree and hold cells included, fill and taps not); slack in ps, worst over the
+unit's clocks (per clock in `build/pnr_<module>/report.txt`). Run time is wall clock from the
+flow's synthesis to the report; peak memory is the largest process (`/usr/bin/time -v`).
+Layouts ran one at a time on a machine shared with other work (load 15-40 on 8 cores), which
+sets the run times.
 
 | unit | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -118,22 +119,44 @@ a machine shared with other work (load about 20 on 8 cores), which sets the run 
 | km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
 | km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
 | km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
+| km_rc_shaper | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
 | km_host_if | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
-| km_sync_engine | not run | | | | | | | | | | | |
-| km_rc_shaper | not run | | | | | | | | | | | |
 | km_redundancy | not run | | | | | | | | | | | |
-| km_tt_sched | not run | | | | | | | | | | | |
-| km_ingress | not run | | | | | | | | | | | |
 | km_stats | not run | | | | | | | | | | | |
-| km_buf_mgr | not run | | | | | | | | | | | |
+| km_ingress | not run | | | | | | | | | | | |
+| km_sync_engine | by its units, not run | | | | | | | | | | | |
+| km_tt_sched | by its units, not run | | | | | | | | | | | |
+| km_buf_mgr | by its units, not run | | | | | | | | | | | |
 
-Synthesized alone (the flow's synthesis, before layout), for choosing what to lay out:
-km_time_base 6,835 cells, km_rx_mac 7,158, km_tx_mac 8,445, km_phy_if 15,569, km_host_if
-32,171, km_sync_engine 49,016; the other units were not synthesized alone. The synthesized
-netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` ran once on the bench
-netlist (423,308 cells): every control output known from core cycle 1 to 800 after reset, but
-the macro models saw writes with an unknown address or mask in eight RAMs, so it fails (known
-issues); `gate_test` was not run on the netlist.
+km_rc_shaper is the first layout with macros (six register-file macros). Its run time is
+mostly CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin
+access of global and detailed routing 10 min each, detailed routing 99 min in all (2,284
+violations after the first pass, 0 after the eighth).
+
+Synthesized alone (the flow's synthesis, before layout), cells including macros, for choosing
+what to lay out: km_time_base 6,835, km_rx_mac 7,158, km_tx_mac 8,445, km_rc_shaper 8,123 (6
+macros), km_redundancy 14,019 (3), km_phy_if 15,569, km_stats 16,176 (4), km_host_if 32,171,
+km_ingress 33,410 (5), km_tt_sched 46,289 (2), km_sync_engine 49,016, km_buf_mgr 104,240 (18).
+Past 40,000 cells, by unit:
+
+* km_sync_engine: km_sync_log 537 (3 macros), km_sync_cfg 1,706, km_sync_eval 2,681,
+  km_sync_tx 3,425, km_sync_pcf_rx 4,110 (per channel), km_sync_perm 7,677, km_sync_proto
+  14,972.
+* km_tt_sched: km_sch_cmt 1,469, km_sch_hol 1,575, km_sch_next_in 1,788, km_sch_late 1,874,
+  km_sch_tx 1,963, km_sch_launch 2,064, km_sch_preempt 2,306, km_sch_walk 4,904 (2),
+  km_sch_held 9,144, km_sch_proj 18,155.
+* km_buf_mgr: km_buf_dist 308, km_buf_vltab 1,627 (3), km_buf_settle 2,938, km_buf_cells
+  4,512 (3), km_buf_txq 5,152 (2, per channel), km_buf_rd 7,194, km_buf_sram 7,273 (2),
+  km_buf_rxw 7,287, km_buf_txw 9,264 (traffic class TT, the parameter's default; the RC and BE
+  instances differ by that parameter), km_buf_rxq 27,034 (4).
+
+The parents' own glue (km_tt_sched, km_buf_mgr) is not in any of these layouts; the top's
+synthesis times it without wires.
+
+The synthesized netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` ran
+once on the bench netlist (423,308 cells): every control output known from core cycle 1 to 800
+after reset, but the macro models saw writes with an unknown address or mask in eight RAMs, so
+it fails (known issues); `gate_test` was not run on the netlist.
 
 ## Measured results
 
