@@ -108,8 +108,9 @@ placer with a 2 µm halo). Timing is OpenSTA on the routed layout with extracted
 propagated clocks, WC and BC libraries. A per-channel unit is laid out once (channel 0); a unit
 past 40,000 cells goes by the units it instantiates. Cells are standard cells after the flow
 (buffers, clock tree and hold cells included, fill and taps not); slack in ps, worst over the
-unit's clocks (per clock in `build/pnr_<module>/report.txt`). Run time is wall clock from the
-flow's synthesis to the report; peak memory is the largest process (`/usr/bin/time -v`).
+unit's clocks (per clock in `build/pnr_<module>/report.txt`). Run time is the wall clock of
+`make pnr` (from km_rc_shaper on, the unit's synthesis ran before it and is not counted); peak
+memory is the largest process's (from km_rc_shaper on, `/usr/bin/time -v`).
 Layouts ran one at a time on a machine shared with other work (load 15-40 on 8 cores), which
 sets the run times.
 
