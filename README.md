@@ -122,6 +122,7 @@ sets the run times.
 | km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
 | km_rc_shaper | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
 | km_buf_dist (of km_buf_mgr) | 478 | 0 | 52 | 51.6 % | yes | 0 | +435.5 | +80.8 | +587.6 | +27.4 | 6 min | 1.3 GB |
+| km_sync_log (of km_sync_engine) | 961 | 3 | 402 | 43.0 % | yes | 0 | +1,019.4 | +65.5 | +1,189.8 | +14.4 | 14 min | 1.9 GB |
 | km_host_if | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
 | km_redundancy | not run | | | | | | | | | | | |
 | km_stats | not run | | | | | | | | | | | |
