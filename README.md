@@ -127,14 +127,18 @@ sets the run times.
 | km_redundancy | not run | | | | | | | | | | | |
 | km_stats | not run | | | | | | | | | | | |
 | km_ingress | not run | | | | | | | | | | | |
-| km_sync_engine | by its units, not run | | | | | | | | | | | |
-| km_tt_sched | by its units, not run | | | | | | | | | | | |
-| km_buf_mgr | by its units, not run | | | | | | | | | | | |
+| km_sync_engine | by its units: km_sync_log above, the other six not run | | | | | | | | | | | |
+| km_tt_sched | by its units: @@CMT@@ | | | | | | | | | | | |
+| km_buf_mgr | by its units: km_buf_dist above, the other nine not run | | | | | | | | | | | |
 
-km_rc_shaper is the first layout with macros (six register-file macros). Its run time is
-mostly CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin
-access of global and detailed routing 10 min each, detailed routing 99 min in all (2,284
-violations after the first pass, 0 after the eighth).
+km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
+CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin access of
+global and detailed routing 10 min each, detailed routing 99 min in all (2,284 violations after
+the first pass, 0 after the seventh). The pin access's row-pattern step is single-threaded (6.5
+to 7 CPU minutes there) and runs in both routing steps; that km_host_if's long global routing
+was the same step is likely but was not measured. The units marked not run were not started for
+lack of time; they go smallest first by the cell counts below. No floorplan setting was changed
+for the layouts above.
 
 Synthesized alone (the flow's synthesis, before layout), cells including macros, for choosing
 what to lay out: km_time_base 6,835, km_rx_mac 7,158, km_tx_mac 8,445, km_rc_shaper 8,123 (6
