@@ -141,10 +141,11 @@ lack of time; they go smallest first by the cell counts below. No floorplan sett
 for the layouts above.
 
 Synthesized alone (the flow's synthesis, before layout), cells including macros, for choosing
-what to lay out: km_time_base 6,835, km_rx_mac 7,158, km_tx_mac 8,445, km_rc_shaper 8,123 (6
-macros), km_redundancy 14,019 (3), km_phy_if 15,569, km_stats 16,176 (4), km_host_if 32,171,
-km_ingress 33,410 (5), km_tt_sched 46,289 (2), km_sync_engine 49,016, km_buf_mgr 104,240 (18).
-Past 40,000 cells, by unit:
+what to lay out (km_time_base, km_rx_mac, km_tx_mac, km_phy_if and km_sync_engine from the
+earlier runs): km_time_base 6,835, km_rx_mac 7,158, km_tx_mac 8,445, km_rc_shaper 8,123 (6
+macros), km_redundancy 14,019 (3), km_phy_if 15,569, km_stats 16,176 (4), km_host_if 32,362
+(32,171 on the earlier RTL), km_ingress 33,410 (5), km_tt_sched 46,289 (2), km_sync_engine
+49,016, km_buf_mgr 104,240 (18). Past 40,000 cells, by unit:
 
 * km_sync_engine: km_sync_log 537 (3 macros), km_sync_cfg 1,706, km_sync_eval 2,681,
   km_sync_tx 3,425, km_sync_pcf_rx 4,110 (per channel), km_sync_perm 7,677, km_sync_proto
