@@ -30,3 +30,10 @@ export PLACE_DENSITY = 0.5
 # layout: repair past zero so that detailed-route parasitics do not undo it
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 15
+
+# Pin-limited units: the broadcast register port needs more die edge than the cells' area
+# gives at the default utilisation (place_pins: 1,558 pins, 968 slots on km_sch_cmt).
+KM_PIN_LIMITED = km_sch_cmt
+ifneq ($(filter $(KM_PIN_LIMITED),$(KM_UNIT)),)
+export CORE_UTILIZATION = 15
+endif
