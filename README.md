@@ -123,12 +123,13 @@ sets the run times.
 | km_rc_shaper | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
 | km_buf_dist (of km_buf_mgr) | 478 | 0 | 52 | 51.6 % | yes | 0 | +435.5 | +80.8 | +587.6 | +27.4 | 6 min | 1.3 GB |
 | km_sync_log (of km_sync_engine) | 961 | 3 | 402 | 43.0 % | yes | 0 | +1,019.4 | +65.5 | +1,189.8 | +14.4 | 14 min | 1.9 GB |
+| km_sch_cmt (of km_tt_sched) | 1,832 | 0 | 233 | 17.0 % | yes | 0 | +643.8 | +123.1 | +697.0 | +47.6 | 12 min | 2.3 GB |
 | km_host_if | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
 | km_redundancy | not run | | | | | | | | | | | |
 | km_stats | not run | | | | | | | | | | | |
 | km_ingress | not run | | | | | | | | | | | |
 | km_sync_engine | by its units: km_sync_log above, the other six not run | | | | | | | | | | | |
-| km_tt_sched | by its units: @@CMT@@ | | | | | | | | | | | |
+| km_tt_sched | by its units: km_sch_cmt above, the other nine not run | | | | | | | | | | | |
 | km_buf_mgr | by its units: km_buf_dist above, the other nine not run | | | | | | | | | | | |
 
 km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
@@ -137,8 +138,10 @@ global and detailed routing 10 min each, detailed routing 99 min in all (2,284 v
 the first pass, 0 after the seventh). The pin access's row-pattern step is single-threaded (6.5
 to 7 CPU minutes there) and runs in both routing steps; that km_host_if's long global routing
 was the same step is likely but was not measured. The units marked not run were not started for
-lack of time; they go smallest first by the cell counts below. No floorplan setting was changed
-for the layouts above.
+lack of time; they go smallest first by the cell counts below. km_sch_cmt's first run stopped in
+pin placement (1,558 ports, 968 slots on the edge of a die sized at 40 %); `syn/config.mk` gives
+such pin-limited units 15 % utilisation, and the second run routed. No other floorplan setting
+was changed.
 
 Synthesized alone (the flow's synthesis, before layout), cells including macros, for choosing
 what to lay out (km_time_base, km_rx_mac, km_tx_mac, km_phy_if and km_sync_engine from the
