@@ -17,14 +17,15 @@ Not built or not run
 * ``make COVERAGE=1 test`` runs take 1.6-1.9 times the CPU time of plain runs (tb_be_loop 4.6 /
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
-* ``make pnr`` runs one bench unit at a time (README, Place and route); only the smallest units
-  are laid out (table there). km_host_if (32,171 cells synthesized alone) was stopped twice for
-  memory: first in detailed routing at 9.8 GB beside a CI run; on the second run, on a machine
-  at a load of 25-30, global routing took from placement to about 2 h 20 min and the detailed
-  router had begun its pin access when it was stopped to free memory for the two synthesis
-  runs and the CI measurement. Not run: km_sync_engine (49,016) and every unit that holds RAMs
-  (rc_shaper, redundancy, tt_sched, ingress, stats, buf_mgr), now on the new mapping; the
-  whole top is not laid out.
+* ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out clean (routed,
+  no DRC violation, no negative slack at either corner): km_time_base, km_rx_mac, km_tx_mac,
+  km_phy_if, km_rc_shaper (the first with macros), and of the units past 40,000 cells one part
+  each: km_buf_dist, km_sync_log, km_sch_cmt. Not run, for lack of machine time (layouts of
+  6-140 min each at a load of 15-40, one at a time): km_redundancy, km_stats, km_ingress, the
+  other parts of km_sync_engine, km_tt_sched and km_buf_mgr, and km_host_if, which was stopped
+  twice for memory (once in detailed routing at 9.8 GB beside a CI run, once in the detailed
+  router's pin access after 2 h 20 min of global routing). km_buf_txw is synthesized only with
+  its default traffic class; the parents' own glue is in no layout.
 * Gate level (``make gate_x``, ``make gate_test``, outside CI): ``gate_x`` passes on the bench
   netlist of ``make synth CFG=bench`` (commit 758cf86, 423,308 cells; Icarus compile 108 s and
   5.2 GB, run 496 s): every control output of km_top is known from core cycle 1 to 800 after
