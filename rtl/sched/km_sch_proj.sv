@@ -191,10 +191,10 @@ module km_sch_proj
   logic  [LAT_W-1:0] lat_q;
   tcmp_t             line_now_q;
   tcmp_t             line_free_q;
-  logic              line_now_vld_q;  // line_now follows now from the first cycle after reset
-  logic              line_free_vld_q;  // loaded from a valid line_now: time need not start at 0
+  logic              line_free_vld_q;  // a frame's end not yet passed by now
+  tcmp_t             line_free_pad_q;  // line_free + lane pad: a held frame after it on lane 0
+  logic              line_free_pad_vld_q;  // line_free_vld beside it, one cycle later
   tcmp_t             proj_start_q;
-  logic              proj_busy_q;  // proj_start is line_free: the line is taken until then
   logic  [LAT_W-1:0] fill_w;
   tcmp_t             held_end_q;
   tcmp_t             pcf_end_q;
@@ -210,7 +210,6 @@ module km_sch_proj
       lat_q        <= '0;
       line_now_q   <= '0;
       proj_start_q <= '0;
-      proj_busy_q  <= 1'b0;
     end else begin
       case (rate_i)
         KM_RATE_1G: fill_q16_q <= fill_w << 10;
@@ -222,29 +221,35 @@ module km_sch_proj
                (LANE_PAD_NS[rate_i] + LAT_W'(SCHED_LAT_NS));
       line_now_q <= now_i + tcmp_t'(lat_q);
       proj_start_q <= (line_free_vld_q && t_ge(line_free_q, line_now_q)) ? line_free_q : line_now_q;
-      proj_busy_q <= line_free_vld_q && t_ge(line_free_q, line_now_q);
     end
   end
 
-  // A started frame moves line_free to its end, an aborted one to the end of its abort tail; an
-  // idle line_free follows line_now so it never ages past the wrap-safe range.
+  // A started frame moves line_free to its end, an aborted one to the end of its abort tail.
+  // Only starts and aborts set it: line_now is no bound on it, as the fill term saw-tooths with
+  // the word rounding and leaves out what the MAC has not yet taken (the IFG among it). Once
+  // now has passed it, line_now (now + pad + 48 ns and more) is later than line_free + pad,
+  // so it is dropped before it ages past the wrap-safe range.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_free_q     <= '0;
-      line_now_vld_q  <= 1'b0;
       line_free_vld_q <= 1'b0;
+      line_free_pad_q <= '0;
+      line_free_pad_vld_q <= 1'b0;
     end else begin
-      line_now_vld_q  <= 1'b1;
-      line_free_vld_q <= line_now_vld_q;
       if (held_start_i) begin
-        line_free_q <= held_end_sel;
+        line_free_q     <= held_end_sel;
+        line_free_vld_q <= 1'b1;
       end else if (lower_start_i) begin
-        line_free_q <= end_o[pick_i];
+        line_free_q     <= end_o[pick_i];
+        line_free_vld_q <= 1'b1;
       end else if (abort_i) begin
-        line_free_q <= abort_free_t_i;
-      end else if (!line_free_vld_q || t_ge(line_now_q, line_free_q)) begin
-        line_free_q <= line_now_q;
+        line_free_q     <= abort_free_t_i;
+        line_free_vld_q <= 1'b1;
+      end else if (t_ge(now_i, line_free_q)) begin
+        line_free_vld_q <= 1'b0;
       end
+      line_free_pad_q <= line_free_q + tcmp_t'(LANE_PAD_NS[rate_i]);
+      line_free_pad_vld_q <= line_free_vld_q;
     end
   end
 
@@ -402,7 +407,7 @@ module km_sch_proj
   // ---------------------------------------------------------------- PCF launch
   // A PCF is not guarded: once due it goes ahead of lower frames not yet started, and leaves at
   // max(dispatch, line free). After a frame on the line it starts on lane 0, up to the lane pad
-  // after line_free; on an idle line proj_start already has the pad. The PHY hold makes that an
+  // after line_free; line_now already has the pad. The PHY hold makes that an
   // exact time, and the wait goes into its transparent clock. Launch, wait and end come from one
   // pipeline slot, so the launch event, tc and line_free agree.
   tcmp_t                  pcf_start_q;
@@ -423,7 +428,9 @@ module km_sch_proj
       pcf_wait_d_q   <= '0;
       pcf_end_q      <= '0;
     end else begin
-      pcf_start_q <= proj_start_q + (proj_busy_q ? tcmp_t'(LANE_PAD_NS[rate_i]) : '0);
+      pcf_start_q <= (line_free_pad_vld_q && t_ge(
+          line_free_pad_q, line_now_q
+      )) ? line_free_pad_q : line_now_q;
       if (pcf_diff[TCMP_W-1]) begin  // line free before dispatch: leaves on time
         pcf_launch_q <= held_t_i;
         pcf_wait_q   <= '0;

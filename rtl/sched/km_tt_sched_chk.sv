@@ -91,7 +91,9 @@ module km_tt_sched_chk
 
   // A held frame is not pushed while a minimum frame could still fit before its dispatch: the
   // line stays open for lower frames until then. A frame for the other adapter across a rate
-  // change is due by its own rate's margin, so the larger minimum frame bounds it.
+  // change is due by its own rate's margin, so the larger minimum frame bounds it. Checked on
+  // the projection the due and no-fit flags came from, two cycles before the push: the fill
+  // term may fall by up to a word from one cycle to the next.
   tcmp_t held_min_dur;
 
   assign held_min_dur = (MIN_DUR_NS[rate] > MIN_DUR_NS[held_rate]) ?
@@ -99,7 +101,7 @@ module km_tt_sched_chk
 
   a_held_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) go_held |-> t_ge(
-      proj_start + held_min_dur, held_dispatch
+      $past(proj_start, 2) + held_min_dur, held_dispatch
   ))
   else $error("km_tt_sched: held frame pushed too early");
 

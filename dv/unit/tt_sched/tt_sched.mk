@@ -1,10 +1,10 @@
-# km_tt_sched unit bench: seed 5 with a second pass on seed 15 after a reset, then ten fixed
+# km_tt_sched unit bench: seed 5 with a second pass on seed 15 after a reset, then fixed
 # seeds one pass each, all on one build.
 UNIT_TT_SCHED_SRC := rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv \
   -f rtl/prim/files.f -f rtl/prim/chk.f -f rtl/sched/files.f -f rtl/sched/chk.f \
   --timescale 1ps/1ps --no-sched-zero-delay \
   dv/unit/tt_sched/tt_sched_ref_pkg.sv dv/unit/tt_sched/tb_tt_sched.sv
-UNIT_TT_SCHED_SEEDS := 1 2 3 4 6 7 8 9 10 11
+UNIT_TT_SCHED_SEEDS := 1 2 3 4 6 7 8 9 10 11 18 25 32 42 45 47 58
 TESTS += unit_tt_sched $(addprefix unit_tt_sched_s,$(UNIT_TT_SCHED_SEEDS))
 
 run_unit_tt_sched:
