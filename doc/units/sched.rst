@@ -140,7 +140,10 @@ A lower frame fits when all of these hold:
 8 byte times: the MAC packs frames into 8-byte words, so a held frame, which starts on lane 0
 (10G: lane 0 or 4), may wait up to 7 bytes after the frame before it, and a frame after an idle line first follows
 the partly idle IFG word left in the packer; one byte covers the PHY clock phase. A held frame starts at
-``max(proj_start, dispatch)`` and sets ``line_free`` to its end [T2]. Word time in 1/16 ns
+``max(proj_start, dispatch)`` and sets ``line_free`` to its end [T2]. Only frame starts (their
+end) and aborts (``line_now + tail``) set ``line_free``; it counts until ``now`` passes it, and
+``line_now`` never overwrites it: the fill leaves out the tail and IFG the MAC has not yet
+taken, and saw-tooths by up to a word with the whole-word count. Word time in 1/16 ns
 (103, 1024, 10240), byte time in 1/256 ns (205, 2048, 20480), both rounded up.
 
 Every guard (RESERVE, PREEMPT, any) comes forward by ``n x span``: ``n`` PCFs before it
@@ -171,15 +174,16 @@ aborts one. It leaves at an exact time, held in the PHY like TT:
 
 ::
 
-  launch = max(dispatch, line_free + pad)    pad only after a frame on the line (lane 0 start)
+  launch = max(dispatch, line_free + pad,    pad only after a frame on the line (lane 0 start):
+               line_now)                     line_free counted until now passes it
   wait   = launch − dispatch                 24 bits of ns, saturating (asserted never)
   tc     = slot tc + wait x 2^16             in the serializer: wait-wide add, then the carry
 
 The launch event and ``line_free`` use the same launch. An idle line gives ``wait`` 0; behind a
 lower frame, a held TT frame or another PCF the rule is the same. Pipeline: ``line_free + pad``,
-then the max and the difference, then the end; the serializer loads tc and wait at start, adds
-in the next two cycles and holds the beats with tc (beat 3 on) until then, which at one beat per
-cycle never stalls.
+its max with ``line_now``, then the max with dispatch and the difference, then the end; the
+serializer loads tc and wait at start, adds in the next two cycles and holds the beats with tc
+(beat 3 on) until then, which at one beat per cycle never stalls.
 
 Preemption. The last lower frame started is tracked until its done. An aborted frame's
 remaining beats still go to the MAC, which discards them at one per cycle up to the eop (every
@@ -355,7 +359,8 @@ Bound checkers: valid/ready stability on every request and stream, held list sor
 overfilled, one launch step per held frame, no held start reported by the MAC before its push,
 no lower frame inside its guard (on the projection the fit
 was computed from, one cycle before the start), no lower frame
-past an armed commit boundary, no held frame pushed while a minimum frame still fits before it,
+past an armed commit boundary, no held frame pushed while a minimum frame still fits before it
+(on the projection its due and no-fit flags came from, two cycles before the push),
 the commit boundary never after the true one (by multiply, checker only), an abort only for a
 tracked frame at the MAC, once, one start per decision, output FIFO and credits of the shaper;
 a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
