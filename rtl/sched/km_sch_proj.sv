@@ -231,9 +231,9 @@ module km_sch_proj
   // so it is dropped before it ages past the wrap-safe range.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      line_free_q     <= '0;
-      line_free_vld_q <= 1'b0;
-      line_free_pad_q <= '0;
+      line_free_q         <= '0;
+      line_free_vld_q     <= 1'b0;
+      line_free_pad_q     <= '0;
       line_free_pad_vld_q <= 1'b0;
     end else begin
       if (held_start_i) begin
