@@ -841,15 +841,42 @@ module tb_tt_sched;
   endtask
 
   // ---------------------------------------------------------------- buffer: read commands
-  // the RESERVE guard: the earliest free-by time of any TT entry not yet sent (units/sched.rst)
-  function automatic longint next_guard_ps(longint t);
+  // PCFs held in front of a guard at g: dispatch before it, TT first on equal times. The bench
+  // runs the FREE role, so no next IN is counted (units/sched.rst, decision).
+  function automatic int pcfs_before(longint g);
+    int n = 0;
+    foreach (held_list[i])
+    if (held_list[i].is_pcf && !held_list[i].pushed && held_list[i].disp_ps < g) n++;
+    return n;
+  endfunction
+
+  // a guard brought forward by n x span for the n PCFs a lower frame may push in front of it
+  function automatic longint pcf_adjust(longint g, km_rate_e r);
+    if (g == NEVER_PS) return g;
+    return g - longint'(pcfs_before(g)) * pcf_span_ps(r);
+  endfunction
+
+  // the RESERVE guard: the earliest free-by time of any TT entry not yet sent, brought forward
+  // by the PCFs before it (units/sched.rst)
+  function automatic longint next_guard_ps(longint t, km_rate_e r);
     longint g = NEVER_PS;
     foreach (insts[i])
     if (insts[i].d_ps > t && insts[i].result != 2 && insts[i].h_res_ps < g) g = insts[i].h_res_ps;
     foreach (held_list[i])
     if (!held_list[i].pushed && !held_list[i].is_pcf && held_list[i].h_res_ps < g)
       g = held_list[i].h_res_ps;
-    return g;
+    return pcf_adjust(g, r);
+  endfunction
+
+  // the PREEMPT guard likewise
+  function automatic longint pre_guard_ps(longint t, km_rate_e r);
+    longint g = NEVER_PS;
+    foreach (insts[i])
+    if (insts[i].d_ps > t && insts[i].result != 2 && insts[i].h_pre_ps < g) g = insts[i].h_pre_ps;
+    foreach (held_list[i])
+    if (!held_list[i].pushed && !held_list[i].is_pcf && held_list[i].h_pre_ps < g)
+      g = held_list[i].h_pre_ps;
+    return pcf_adjust(g, r);
   endfunction
 
   function automatic tb_frame held_head(longint t);
@@ -969,36 +996,27 @@ module tb_tt_sched;
     return 0;
   endfunction
 
-  // earliest dispatch a lower frame must end before: RESERVE, any TT mode for a restart; every
-  // entry the walk may see (held, pending, entries not known to miss). PCFs have no guard: they
-  // wait for the frame on the line and carry the wait in their transparent clock.
-  function automatic longint guard_all(bit restarted, longint t);
-    longint g = next_guard_ps(t);
-    if (!restarted) return g;
+  // the guard a lower frame must end before: RESERVE, or for a restart the earliest dispatch of
+  // any TT mode [T8]; every entry the walk may see (held, pending, entries not known to miss),
+  // brought forward by the PCFs before it. PCFs have no guard of their own: they wait for the
+  // frame on the line and carry the wait in their transparent clock.
+  function automatic longint guard_all(bit restarted, longint t, km_rate_e r);
+    longint g = NEVER_PS;
+    if (!restarted) return next_guard_ps(t, r);
     foreach (insts[i])
     if (insts[i].d_ps > t && insts[i].result != 2) g = (insts[i].d_ps < g) ? insts[i].d_ps : g;
     foreach (held_list[i])
     if (!held_list[i].pushed && !held_list[i].is_pcf)
       g = (held_list[i].disp_ps < g) ? held_list[i].disp_ps : g;
-    return g;
+    return pcf_adjust(g, r);
   endfunction
 
-  // a lower frame from s to e (IFG included) either ends before the PREEMPT free-by time or can
-  // still be cut in time; and ends before an armed commit's boundary. Margin m to spare.
+  // a lower frame from s to e (IFG included) either ends before the PREEMPT guard or can still
+  // be cut in time for it; and ends before an armed commit's boundary. Margin m to spare.
   function automatic bit cut_and_boundary_ok(int len, longint s, longint e, longint t, longint m,
                                              km_rate_e r);
-    foreach (held_list[i]) begin
-      tb_frame h = held_list[i];
-      if (!h.pushed && !h.is_pcf && e + lane_pad_ps(r) + m > h.h_pre_ps &&
-          s + cut_need_ps(r, len) + m > h.h_pre_ps)
-        return 0;
-    end
-    foreach (insts[i]) begin
-      tb_inst ins = insts[i];
-      if (ins.d_ps > t && ins.result != 2 && e + lane_pad_ps(r) + m > ins.h_pre_ps &&
-          s + cut_need_ps(r, len) + m > ins.h_pre_ps)
-        return 0;
-    end
+    longint g = pre_guard_ps(t, r);
+    if (g != NEVER_PS && e + lane_pad_ps(r) + m > g && s + cut_need_ps(r, len) + m > g) return 0;
     if (bank.armed && e + m > armed_boundary_ps()) return 0;
     return 1;
   endfunction
@@ -1090,7 +1108,7 @@ module tb_tt_sched;
     end
     if (t - last_start_ps < PRIO_STABLE_PS) return;
     s = lmax(proj_hi.free_ps, fifo_term(r, 1));
-    guard = next_guard_ps(t);
+    guard = next_guard_ps(t, r);
     for (int q = 0; q < qi; q++) begin
       tb_frame c;
       if (lq[q].size() == 0) continue;
@@ -2131,7 +2149,7 @@ module tb_tt_sched;
             now_ps - c.first_head_ps > longint'(regs.hol_timeout) * 1000 - 1000000)
           continue;
         e = s + dur_hi_ps(r, c.len);
-        g = guard_all(c.restarted, now_ps);
+        g = guard_all(c.restarted, now_ps, r);
         if (e + lane_pad_ps(
                 r
             ) + FIT_MARGIN_PS > g || !cut_and_boundary_ok(

@@ -81,6 +81,16 @@ package tt_sched_ref_pkg;
     endcase
   endfunction
 
+  // PCF span: a PCF's line time plus the lane pad; every guard comes forward by one per PCF
+  // before it (units/sched.rst, decision)
+  function automatic longint pcf_span_ps(km_rate_e rate);
+    case (rate)
+      KM_RATE_10G: return 75000;
+      KM_RATE_1G: return 736000;
+      default: return 7360000;
+    endcase
+  endfunction
+
   // abort tail: MAC output word, /E/ /T/ and IFG, 16 ns, lane pad; lo: without the pad
   function automatic longint abort_tail_ps(km_rate_e rate);
     case (rate)
