@@ -1022,10 +1022,11 @@ module tb_tt_sched;
   endfunction
 
   // held frames start only when due: projected start + margin >= dispatch, or for RESERVE once
-  // no minimum frame fits before them; checked on the upper bound of the projection
+  // no minimum frame fits before them; checked on the upper bound of the projection in whole ns,
+  // as the scheduler keeps it (the fill term rounded up to the ns)
   task automatic held_due_check(tb_frame f, longint t);
     km_rate_e r = host_rate;
-    longint   s = start_up(r);
+    longint   s = start_ns_up(r);
     longint   ahead = f.disp_ps - t;
     bit       due;
     due = s + due_margin_ps(r) + EARLY_TOL_PS >= f.disp_ps;
@@ -1048,7 +1049,7 @@ module tb_tt_sched;
                )
            ),
            $sformatf("%0d ns ahead, not due: projected start at most %s", ahead / 1000, t_str(s)),
-           $sformatf(" (%s in whole ns)", t_str(start_ns_up(r)))
+           $sformatf(" in whole ns (%s unrounded)", t_str(start_up(r)))
            });
   endtask
 
