@@ -10,24 +10,6 @@ Failing tests
 Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
 failures, not counted.
 
-* unit_tt_sched_s25 (100 Mbit/s): queue 1 started over queue 0 (1,464 bytes, projected
-  348.008 to 467.048 us), which the bench's priority check judges to fit the RESERVE guard at
-  474.400 us. The bench takes the guard from the free-by time as it is; ``units/sched.rst``
-  brings every guard forward by ``n x span`` for the PCFs before it (7.36 us each at 100M), and
-  with one such PCF the frame's end plus pad (467.688 us) is past the guard (467.040 us). Bench
-  finding; the design's PCF count at that cycle was not traced.
-* unit_tt_sched_s45 (10 Gbit/s): a PREEMPT frame for 40.000 us pushed 196 ns ahead; the
-  projection the due flag came from was 39.953 us, the bench's upper bound 39.948 us with 4 ns
-  tolerance, so 1 ns short. The excess: ``line_now`` adds ``now`` two cycles newer than the
-  fill it is summed with (+4 ns on a falling fill) and rounds the FIFO term up to the ns. A
-  copy with ``now`` delayed to the fill's cycle passed this seed, 25 and 47 but failed seed 6
-  (a lower frame past a RESERVE dispatch at 1 Gbit/s), so it was not taken. Design or bench
-  not decided.
-* unit_tt_sched_s47 (100 Mbit/s): the scheduler idle 200 ns with queue heads 1 to 4 that the
-  bench's stall check judges to fit the RESERVE guard at 474.400 us. Queue 4 (end 469.764 us)
-  does not fit once one PCF span is subtracted (as for seed 25); queues 1 to 3 (ends at most
-  369.524 us) fit even then, so their idle is not explained by it. Not diagnosed.
-
 
 Not built or not run
 --------------------
@@ -245,10 +227,17 @@ Weaknesses
   (610) have more lines that are neither blank nor comment (ports and instances included) than
   the house limit of about 600 lines of logic. Not split yet. km_host_commit.sv is split (518
   and 242 in km_host_commit_seq.sv).
-* unit_tt_sched seeds 18, 42, 58 (a PCF launched before its earliest projected launch) and 32
-  (scheduler idle with a fitting head at 100 Mbit/s) failed on the projection overwriting
-  ``line_free`` with ``line_now``; fixed, now in the suite. On the same fix seeds 1-60 were run
-  once: 25, 45 and 47 failed (Failing tests); the other seeds outside the suite were not rerun.
+* unit_tt_sched seeds 18, 42, 58 (a PCF launched up to 26 ns before its earliest projected
+  launch at 1 Gbit/s) and 32 (the scheduler idle 200 ns with a fitting head at 100 Mbit/s)
+  failed on the projection overwriting ``line_free`` with ``line_now``; fixed in km_sch_proj
+  (``units/sched.rst``). Seeds 25 and 47 then failed on the unit bench's guards, which left out
+  the PCF span the specification brings every guard forward by, and 45 on its due check, which
+  took the unrounded projection where the specification keeps it in whole ns rounded up; the
+  bench now follows both rules. Seeds 1-60 pass on the fixed design with that bench (run once);
+  18, 25, 32, 42, 45, 47 and 58 are in the suite. The bench's guard and lower-start checks
+  still compare against the TT dispatch without the span, so a lower frame that pushes a PCF and
+  makes a TT frame late is not flagged there; the bench never runs the SM role, so the next-IN
+  count is not modelled.
 * The tag repeats after four timeouts: a late answer is ignored only while fewer than four
   timeouts lie between its request and the answer (the host_tbus cover task reaches one taken
   after four). No owner is known to answer after TBUS_TIMEOUT; the buffer's VL words wait for
