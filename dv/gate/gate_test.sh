@@ -17,13 +17,32 @@ case ${PIPESTATUS[0]} in
   3) time_def= ;;  # the time base's ns bits are not all in the netlist: local time estimated
   *) fail "probe search" ;;
 esac
+# With the cells as modules, Verilator's build ran out of this machine's memory (108 min in
+# V3Inline at 4.7 GB, then past 7.3 GB): Yosys flattens the netlist, the cells' functions taken
+# from the PDK's Liberty (TT, RVT). Every net of the netlist keeps its name, so the probes hold.
+lib=$FLOW_HOME/platforms/asap7/lib/NLDM
+{
+  echo "read_liberty -ignore_miss_func -ignore_miss_dir $lib/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz" \
+    "$lib/asap7sc7p5t_INVBUF_RVT_TT_nldm_220122.lib.gz $lib/asap7sc7p5t_OA_RVT_TT_nldm_211120.lib.gz" \
+    "$lib/asap7sc7p5t_SIMPLE_RVT_TT_nldm_211120.lib.gz $lib/asap7sc7p5t_SEQ_RVT_TT_nldm_220123.lib"
+  echo "read_verilog -sv -lib" dv/macro/fake*.sv  # the macros stay instances of their models
+  echo "read_verilog $out/km_top_netlist.v"
+  echo "hierarchy -top km_top_netlist"
+  echo "setattr -set keep 1 km_top_netlist/w:*"
+  echo "flatten -noscopeinfo"
+  echo "opt_clean -purge"  # drops the cells' pin wires and the Liberty's unread second flop state
+  echo "stat"
+  echo "write_verilog -noattr $out/km_top_flat.v"
+} > "$out/flatten.ys"
+yosys -q -l "$out/flatten.log" "$out/flatten.ys" > /dev/null 2>&1 || fail "yosys flatten (see $out/flatten.log)"
 # the checksum in a define puts the netlist into vtest.sh's build stamp
-sum=$(md5sum "$out/km_top_netlist.v" | cut -c1-12)
+sum=$(md5sum "$out/km_top_flat.v" | cut -c1-12)
 # shellcheck disable=SC2086  # word lists from make
 VTEST_OBJ=$out/obj VTEST_TIMEOUT=${GATE_TIMEOUT:-14400} \
+  VTEST_VFLAGS="--output-split 20000 --output-split-cfuncs 2000" \
   dv/scripts/vtest.sh gate_test km_tb_top -Wno-SPECIFYIGN +define+KM_GATE_NETLIST=$sum $time_def \
   +incdir+$out rtl/cfg/km_cfg_pkg_bench.sv rtl/km_pkg.sv \
-  -f dv/macro/files.f $GATE_CELLS "$out/km_top_netlist.v" dv/gate/km_gate_top.sv \
+  -f dv/macro/files.f "$out/km_top_flat.v" dv/gate/km_gate_top.sv \
   $GATE_TB_SV $GATE_TB_C $GATE_TB_FLAGS -- \
   +test=gate_test +outdir=$out +case=dv/tests/cases/be_loop.txt +seed=11 +km_macro_random
 rc=$?
