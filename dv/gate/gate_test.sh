@@ -20,6 +20,8 @@ esac
 # With the cells as modules, Verilator's build ran out of this machine's memory (108 min in
 # V3Inline at 4.7 GB, then past 7.3 GB): Yosys flattens the netlist, the cells' functions taken
 # from the PDK's Liberty (TT, RVT). Every net of the netlist keeps its name, so the probes hold.
+dv/gate/cell_eq.sh "$out/km_top_netlist.v" "$out" | tee -a "$out/netlist.txt"
+[ "${PIPESTATUS[0]}" = 0 ] || fail "cell functions: Liberty and Verilog models differ or unchecked"
 lib=$FLOW_HOME/platforms/asap7/lib/NLDM
 {
   echo "read_liberty -ignore_miss_func -ignore_miss_dir $lib/asap7sc7p5t_AO_RVT_TT_nldm_211120.lib.gz" \
