@@ -34,11 +34,14 @@ Not built or not run
   concatenation; the macro checks now test each port whole, a model bench checks the checks
   (16 unknown-control cases raise their 16 errors, known traffic none), and a run with reset
   never asserted fails as it must. Data outputs carry an unknown bit in every cycle; they are not
-  checked and the output was not found. ``gate_test`` (tb_be_loop's case on the netlist in
-  Verilator) has not run: its Verilator build sat 108 min at 4.7 GB in V3Inline (it recounts a
-  module's instances for every instance: 69,000 AO21, 46,000 DFFHQx4 ...), then grew past
-  7.3 GB in the inlining and was stopped with 2.9 GB left. Not tried: ``no_inline`` on the
-  standard cells.
+  checked and the output was not found. ``gate_test`` passes on the same netlist
+  (tb_be_loop's case: 216 BE frames delivered, 1 dropped as the model allows, 0 errors, 4 pcap
+  files decoded clean, the counts of the RTL run). Yosys flattens it first with the cells'
+  functions from the PDK's Liberty (TT, RVT), because Verilator with the cells as modules ran out
+  of memory (108 min in V3Inline at 4.7 GB, then past 7.3 GB). The 43 combinational cell types
+  are proved equal to their Verilog models by SAT (``dv/gate/cell_eq.sh``); the two flop types
+  (UDP tables) are compared by hand only. Build 22 min, 6.0 GB for Verilator (9.3 GB with the
+  C++ compiles), run 146 s. The RTL's bound checkers are not built on the netlist.
 * Mutants: no row is waived. The 14 rows once on top-level tests are on seven unit benches
   (``dv/unit/mutants``), each shown to kill its row; those benches run only in ``make mutants``
   (once, on the unmutated copy), not in ``make test``, so their coverage is not in the figures.
@@ -50,17 +53,20 @@ Not built or not run
   Measured once with 4 jobs on cores 2-7 of the loaded machine (two synthesis runs and the
   2-core CI beside it), from an empty cache: 27 min 49 s; 28 killed, 2 equivalent, 1 waived,
   0 survived.
-* CI time on 2 cores, not met. ``.ci/run`` under ``taskset -c 0,1`` on a clean clone with an
-  empty HOME (commit 95ea5d4), while the other six cores ran two synthesis runs and the mutant
-  check (load 10-30): lint in about 2 min, the two coverage builds of the top 11 and 18 min side
-  by side, and after 83 min 74 of the 189 tests had run (the longest first), their runs 101
-  CPU-minutes; it was stopped there, over the 90 minutes allowed and on course for more than
-  CI's 120 (the rest of the tests, coverage, formal, elab and the mutants still to come). Done this round: mutant copies built and run side by side, lint and elab
-  configurations side by side, the longest tests started first, coverage builds at -O2 for the
-  per-cycle code. Not done: a plain build of the flight tests or of the long measurement runs
-  (coverage would then not come from the whole of ``make test``), shorter runs where no target
-  needs the length, one build for the RAM and FIFO unit benches. The flight top's coverage
-  build alone takes 18 min of 2 cores, and this round added 51 tests.
+* CI time on 2 cores: not met after two attempts. Second measurement: ``.ci/run`` under
+  ``taskset -c 0,1`` on a clean clone of commit 8fa3e75 with an empty HOME, the other six cores
+  running layouts, a gate-level build and test runs (load 11-20): lint 73 s, the bench and
+  flight coverage builds 634 and 847 s side by side, and after __CIMIN__ min __CIDONE__ of the
+  tests had run, their runs __CICPU__ CPU s against __CIOLD__ s for the same tests in the previous
+  CI run (on 8 cores at a load near 8, so those CPU times run high). Projected from the CPU left (the other tests, the unit builds, coverage,
+  formal at 520 s and elab at 60 s measured alone on the same cores, and the mutants): about
+  145 min, over the 90 minutes allowed and over CI's 120. Cause: the top-level tests' runs
+  (about 9,000 CPU s in coverage builds), which keep every check, their coverage and the
+  simulated lengths the figures need. Done this round: link-time optimization for the top-level
+  coverage builds, unused PHY clocks parked, the unit and formal_sva benches' runtime shared
+  through ccache and built at -O0/-O1 (2,171 to 1,043 CPU s), the mutant rows moved onto unit
+  benches so ``make mutants`` builds no top-level bench. Left: the act-region cost of the
+  testbench clocks (below); shorter runs where no figure needs the length.
 * Top-level simulation speed: the aim of halving the CPU time of the km_tb_top tests is not met.
   Done: coverage builds with link-time optimization and Verilator's runtime at -O2 (each
   assertion's query of the runtime's assertion control was an out-of-line call, 16 % of a

@@ -196,7 +196,10 @@ target         what
 =============  ==========================================================================
 gate_test      Verilator, ``km_tb_top`` and the C model as ``tb_run`` builds them, on
                tb_be_loop's case (``+seed=11``, ``+km_macro_random``); ``km_gate_top.sv``
-               stands in for km_top around the netlist (module renamed ``km_top_netlist``)
+               stands in for km_top around the netlist (module renamed ``km_top_netlist``);
+               the netlist flattened first by Yosys with the Liberty cell functions
+               (``dv/gate/cell_eq.sh`` proves the combinational ones equal to the Verilog
+               models, the two flop types compared by hand)
 gate_x         Icarus, no DPI: ``km_gate_x.sv`` drives every input idle, starts every flop
                X (nothing forced), holds rst_n low 400 ns (10 MII cycles: two-flop
                synchronizers plus margin), then checks every core cycle from the first
@@ -224,7 +227,12 @@ cycle-counter and swap checks (none in be_loop) and the table-bus latency monito
 be_loop). The RTL's bound checkers (``rtl/km_chk.f``) need RTL internals and are not built.
 ``build/gate_test/probes.txt`` lists what was found.
 
-Runs at the first writing: no bench netlist existed, so neither target has run on it.
+Runs on the bench netlist of ``make synth CFG=bench`` (commit 758cf86, 423,308 cells): gate_x
+passes (every control output known from cycle 1 to 800, no macro write with an unknown address
+or mask; the macro checks test each port whole, as Icarus 13 gives 1 for ``$isunknown`` of a
+known concatenation, and ``km_gate_x_models.sv`` checks those checks first); gate_test passes
+(216 BE frames delivered, 0 errors, the counts of the RTL run; build 22 min, run 146 s). Runs
+at the first writing, before a bench netlist existed:
 ``make gate_x GATE_UNIT=km_time_base`` (the unit synthesized alone by ``dv/gate/synth_unit.sh``
 with the same flow, 7,331 cells) passes: every output bit known from the second cycle after
 reset to the 400th (Icarus compile 2 s, 121 MB; run 6 s); with reset never asserted it fails,

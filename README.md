@@ -166,8 +166,8 @@ synthesis times it without wires.
 
 The synthesized netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` passes on the bench
 netlist (423,308 cells, commit 758cf86): every control output known from core cycle 1 to 800
-after reset and no RAM write with an unknown address or mask; `gate_test` has not run on the
-netlist (its Verilator build ran out of memory, known issues).
+after reset and no RAM write with an unknown address or mask; `gate_test` passes on it (tb_be_loop's
+case, 0 errors; the netlist flattened by Yosys with the Liberty cell functions, known issues).
 
 ## Measured results
 
@@ -216,24 +216,19 @@ unit_tt_sched build 270 / 304 s; run CPU tb_be_loop 4.6 / 7.4 s, tb_commit_move_
 CI target), which adds to the 2-core time (known issues); the whole `make COVERAGE=1 test`
 took 1 h 57 min with `JOBS=3` on the loaded machine.
 
-`.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`) on
-a clean clone of commit ad5cee1 with an empty HOME, on the 8-core machine (two synthesis timing
-runs beside it; later commits change documents only): after 72 min, lint clean, `make test` 188
-passed, 0 failed, 1 known failure (unit_buf_mgr_overrate), and `make coverage` PASS (line 97.7 %,
-branch 97.0 %, 66 of 69 SVA covers and 35 of 39 model covers hit, every miss listed). That run
-was still in `make formal` when the work stopped; formal, elab and mutants were not seen to end
-in it. The mutants ran on the same RTL but for the last two commits with RTL or testbench changes
-(a separate `make mutants`, 4 jobs): 28 killed, 2 equivalent, 1 waived, 0 survived.
-A 2-core run (`taskset -c 0,1`) was stopped after 83 min with 74 of 189 tests done: over the 90
-minutes allowed (known issues).
-`make formal` on 2 cores (`taskset -c 0,1 make formal`): 4 min 0 s wall (load average 12 on 8
-cores), 13 tasks, on the RTL just before the commit harness drove `old_busy_i` (then 12 PASS,
-host_commit prove UNKNOWN); in the final CI run all 13 tasks pass. The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
-`make mutants` (31 rows: 30 drawn faults and the fragment rule), in full under `taskset -c 0,1`
-from an empty `build/mutants` (cold compiler cache) on the shared 8-core machine (load 11-14):
-28 min 30 s, over the 25 min asked; it passes: of the 30 drawn faults 26 killed, 2 proved
-equivalent with eqy, 2 waived; k1 killed. An earlier full run (load 12-18, 35 min 38 s) had m26
-surviving, which then got its unit bench. About 10 of the 28 minutes are the unmutated builds
-of the 9 benches with the cache empty; a mutant rebuild takes 3-30 s, or about 100 s when the
-fault changes the simulation model's header (5 of 29).
+`.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`)
+under `taskset -c 0,1` on a clean clone of commit 8fa3e75 with an empty HOME (the other six
+cores running layouts, a gate-level build and test runs): lint clean in 73 s; after __CIMIN__ min
+__CIDONE__ tests had run, __CIFAIL__; it had not ended when the work stopped, so the coverage,
+formal, elab and mutant figures of that run are not known. Projected: about 145 min, over the
+90 allowed (known issues). The CI run of the previous commit that landed took 6,218 s on the
+8-core machine. The figures below come from it or from runs of their own, as said.
+`make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
+`make lint` 73 s (commit b8c2a08).
+The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
+`make mutants` (31 rows: 30 drawn faults and the fragment rule): the last full run was on the
+earlier table (28 min 30 s under `taskset -c 0,1`, cold cache: 26 killed, 2 equivalent, 2
+waived; k1 killed). The 14 rows since moved onto unit benches were run on their own with the new
+script (2 jobs: 14 killed, 707 s), so no row is waived now; a full run on the new table has not
+ended (the 2-core CI above had not reached it).
 Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
