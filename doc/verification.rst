@@ -497,8 +497,11 @@ per entry, takes the RESERVE guard and the PREEMPT cut rule from the free-by tim
 entry not yet sent, and gives each done the frame's start at its PHY model in whole ns; tt_late
 and shuffle_late are range-checked between the frames late at the pins and those whose upper
 projected start at the push is late. It runs seed 5 with a second pass on seed 15
-(unit_tt_sched) and seeds 1-4 and 6-11 (unit_tt_sched_s1 ...), one build. All eleven pass on
-the design with the free-by guards. Seeds 3 and 9 failed before on a PREEMPT frame pushed ahead
+(unit_tt_sched) and seeds 1-4, 6-11, 18, 25, 32, 42, 45, 47 and 58 (unit_tt_sched_s1 ...),
+one build. Guards come forward by the PCF span (75, 736, 7,360 ns) for the held PCFs dispatched
+before them, and the due check takes the projection in whole ns rounded up, as ``units/sched.rst``
+says; seeds 18, 32, 42 and 58 found the projection's ``line_free`` fault, 25, 45 and 47 those two
+bench rules. Seeds 1-60 pass (run once). All pass on the design with the free-by guards. Seeds 3 and 9 failed before on a PREEMPT frame pushed ahead
 of the bench's upper projection; with the free-by guards and this bench they pass, and the old
 failure was not reproduced on the old design (not rerun there). A first run on the newest
 scheduler stopped on its own ``a_guard`` assertion in the seed-15 pass at 100 Mbit/s, cleared
