@@ -56,8 +56,8 @@ Not built or not run
 * CI time on 2 cores: not met after two attempts. Second measurement: ``.ci/run`` under
   ``taskset -c 0,1`` on a clean clone of commit 8fa3e75 with an empty HOME, the other six cores
   running layouts, a gate-level build and test runs (load 11-20): lint 73 s, the bench and
-  flight coverage builds 634 and 847 s side by side, and after __CIMIN__ min __CIDONE__ of the
-  tests had run, their runs __CICPU__ CPU s against __CIOLD__ s for the same tests in the previous
+  flight coverage builds 634 and 847 s side by side, and after 98 min 114 of the 196 of the
+  tests had run, their runs 8,492 CPU s against 12,576 s for the same tests in the previous
   CI run (on 8 cores at a load near 8, so those CPU times run high). Projected from the CPU left (the other tests, the unit builds, coverage,
   formal at 520 s and elab at 60 s measured alone on the same cores, and the mutants): about
   145 min, over the 90 minutes allowed and over CI's 120. Cause: the top-level tests' runs

@@ -218,8 +218,8 @@ took 1 h 57 min with `JOBS=3` on the loaded machine.
 
 `.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`)
 under `taskset -c 0,1` on a clean clone of commit 8fa3e75 with an empty HOME (the other six
-cores running layouts, a gate-level build and test runs): lint clean in 73 s; after __CIMIN__ min
-__CIDONE__ tests had run, __CIFAIL__; it had not ended when the work stopped, so the coverage,
+cores running layouts, a gate-level build and test runs): lint clean in 73 s; after 98 min
+114 of the 196 tests had run, all passed; it had not ended when the work stopped, so the coverage,
 formal, elab and mutant figures of that run are not known. Projected: about 145 min, over the
 90 allowed (known issues). The CI run of the previous commit that landed took 6,218 s on the
 8-core machine. The figures below come from it or from runs of their own, as said.
