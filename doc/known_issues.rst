@@ -56,7 +56,7 @@ Not built or not run
 * CI time on 2 cores: not met after two attempts. Second measurement: ``.ci/run`` under
   ``taskset -c 0,1`` on a clean clone of commit 8fa3e75 with an empty HOME, the other six cores
   running layouts, a gate-level build and test runs (load 11-20): lint 73 s, the bench and
-  flight coverage builds 634 and 847 s side by side, and after 98 min 114 of the 196 of the
+  flight coverage builds 634 and 847 s side by side, and after 98 min 114 of the 196
   tests had run, their runs 8,492 CPU s against 12,576 s for the same tests in the previous
   CI run (on 8 cores at a load near 8, so those CPU times run high). Projected from the CPU left (the other tests, the unit builds, coverage,
   formal at 520 s and elab at 60 s measured alone on the same cores, and the mutants): about

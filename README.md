@@ -220,7 +220,10 @@ took 1 h 57 min with `JOBS=3` on the loaded machine.
 under `taskset -c 0,1` on a clean clone of commit 8fa3e75 with an empty HOME (the other six
 cores running layouts, a gate-level build and test runs): lint clean in 73 s; after 98 min
 114 of the 196 tests had run, all passed; it had not ended when the work stopped, so the coverage,
-formal, elab and mutant figures of that run are not known. Projected: about 145 min, over the
+formal, elab and mutant figures of that run are not known. Later commits add the scheduler's
+projection fix and its bench rules (on that RTL: unit_tt_sched seeds 1-60, 17 top-level
+scheduler tests and 42 more top-level tests pass; the other 67 top-level tests were not run on
+it), the gate-level scripts and documents. Projected: about 145 min, over the
 90 allowed (known issues). The CI run of the previous commit that landed took 6,218 s on the
 8-core machine. The figures below come from it or from runs of their own, as said.
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
