@@ -331,7 +331,8 @@ testbench also writes REF_LIMIT (``reg ref_limit_*``) and counts ``abort`` per c
 * Priority: no RC or BE frame starts while a higher RC level has had a frame eligible for longer
   than the slack the pipeline allows (``units/mac.rst``, PAUSE and priority reaction: writer and
   enqueue, one sweep, shaper stages and FIFO, settle, then the frame in progress behind the tail
-  of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns.
+  of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns. The documented bound adds
+  the VL's slot in the pass, 4v ns for VL index v (up to 1,290 ns); the check leaves it out.
 * Ties [T10]: per channel and level, frames leave in (pass, VL index) order, the pass being the
   first sweep start at or after the eligibility, for some phase of the 256 ns bench pass;
   eligibilities within 8 ns of a pass start are not judged. The run must show ties where the
@@ -1044,7 +1045,7 @@ PAUSE hold slack 8 us  the frame in progress plus the documented pipeline (``uni
                        PAUSE and priority reaction): 151 / 737 / 7,177 ns at 10G / 1G / 100M;
                        the release of a waiting frame keeps the case's 8 us (RC and TT first)
 priority slack 3 us    writer, sweep, shaper, settle and the frame in progress: 1,038 ns at 1G
-                       in the bench
+                       in the bench, VL 0's bound for every VL (VL index v: 4v ns more)
 launch frame count     the testbench requires 10,000 measured TT frames for the XGMII and GMII
                        targets whatever the case says; the held-order tests print their launch
                        error as a per-frame check, not as the target

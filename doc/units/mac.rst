@@ -126,15 +126,19 @@ decision to /S/, idle line                         77 / 131 /        read 48 ns,
                                                    715 ns            2.5 PHY cycles + 1 ns, pad
 **last BE start after the PAUSE end**              151 / 737 /       sum of the first three
                                                    7,177 ns          (the larger decision term)
-RC eligibility to the last decision passing it     78 ns + 2 NUM_VL  writer and enqueue 20
-over                                               cycles            cycles, one sweep, sweep
-                                                                     stages 4, output FIFO 8,
+RC eligibility to the last decision passing it     78 ns +           writer and enqueue 20
+over                                               (2 NUM_VL + 2v)   cycles, one sweep, the
+                                                   cycles for VL     VL's slot 2v, sweep
+                                                   index v           stages 4, output FIFO 8,
                                                                      settle 6, decision 1
-**lower frame start after a higher eligibility**   + decision to     448 / 1,038 / 7,374 ns
-                                                   /S/               bench (sweep 256 ns)
+**lower frame start after a higher eligibility**   \+ decision to    448 / 1,038 / 7,374 ns
+                                                   /S/               + 4v ns bench (sweep
+                                                                     256 ns), at most 700 /
+                                                                     1,290 / 7,626 ns
 =================================================  ================  =========================
 
-The testbench holds BE starts and priority to these figures (``dv/tb/km_tb_txchk.c``).
+The testbench holds BE starts and priority to these figures, priority with v taken as 0
+(``dv/tb/km_tb_txchk.c``).
 
 Receive
 -------
