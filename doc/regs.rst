@@ -114,6 +114,7 @@ offset          name                access  fields                              
 0x1C8           IC_NUM              RO      integration cycle number                     –
 0x1CC           CC_NUM              RO      communication cycle number                   –
 0x1D0           TIME_STATUS         RO      [0] IC_VALID, [1] CC_VALID, [2] SYNC_OK      –
+                                            (1 in FREE role, whatever EN)
 0x1D4           SYNC_STATE          RO      [2:0] km_sync_state_e                        –
 0x1D8           SYNC_MEMBERSHIP     RO      last selected in-schedule membership         –
 0x1DC           SYNC_LAST_CORR      RO      last correction, signed ns                   –
@@ -218,7 +219,8 @@ bits     name        meaning
                      15 dispatch w1 selector or w2/w3 free-by time wrong, 16 LEAD below the
                      rate's minimum or not below the cycle, or COMMIT_LEAD too short
 21:20    ERR_CH      channel of a table error (codes 2-9, 15, 16)
-31:24    ERR_ENTRY   entry index of a table error, low 8 bits
+31:24    ERR_ENTRY   entry index of a table error, low 8 bits; not defined for codes 2, 5
+                     and 16
 =======  ==========  =====================================================================
 
 DONE, FAILED, CODE, ERR_CH and ERR_ENTRY hold until the next COMMIT. Codes 1-9, 13, 15 and 16
@@ -270,7 +272,9 @@ Diagnosis
 offset  name         access  fields                                               reset
 ======  ===========  ======  ===================================================  =====
 0x600   DIAG_CTRL    RW      [0] EN, [1] RC (send on VL, else BE), [10:8] BE      0
-                             channel mask, [31:16] VL index
+                             channel mask, [31:16] VL index; mask bits past
+                             NUM_CH and VL index bits past log2(NUM_VL) are
+                             not stored and read 0
 0x604   DIAG_PERIOD  RW      [15:0] integration cycles between frames (0 as 1)    1000
 ======  ===========  ======  ===================================================  =====
 
@@ -295,6 +299,10 @@ acceptance  4 × e + w, e < NUM_ACC, w < 3;   w0 open, w1 close, w2 VL index
             0x800 = entry count
 ==========  ===============================  ===============================================
 
+VL index bits past log2(NUM_VL) in dispatch w1 and acceptance w2 are not stored and read 0.
+After reset VL words 0-1 read 0 in both banks. Words 2-4 are undefined until written, so write
+every VL's words before a bank's first commit.
+
 Byte address of VL word: ``0x10000 + 32 × VL + 4 × w``; dispatch word: ``0x20000 + 0x4000 × c +
 4 × word``; acceptance likewise from 0x30000.
 
@@ -312,7 +320,8 @@ Per-VL counters, byte address ``0x40000 + 64 × VL + 4 × k`` (table-bus word ``
 k    name            counts
 ===  ==============  ===================================
 0    TX              frames admitted for transmit
-1    TX_DROP         host frames refused at the writer
+1    TX_DROP         host frames refused at the writer, or dropped by the shaper at a full VL
+                     queue (such a frame is in TX too)
 2    RX_OK           frames the ingress filter accepted, every channel (delivered = RX_OK − REDUNDANT)
 3    TT_RX           TT frames accepted in a window
 4    TT_DROP         TT frames outside an open window
@@ -365,7 +374,8 @@ PHY_ERR,        a frame with a MAC error counts exactly one of these, the first 
 RUNT,           in this order, and no other receive counter but RX: PHY_ERR, RUNT (under 64
 OVERSIZE,       bytes, FCS not checked, including a fragment of 4 bytes or less), OVERSIZE,
 FCS_ERR         FCS_ERR
-PHY_DEAD        a transmit frame dropped whole or cut by a dead PHY clock
+PHY_DEAD        a transmit frame dropped whole or cut by a dead PHY clock; such a frame also
+                counts TX and TX_OCTETS
 SFD_DROP        a GMII/MII receive frame dropped for a missing or wrong SFD or rx_er before it
 ADAPTER_DROP    a receive frame the rate mux drops: from a closed adapter, or a start word
                 that waited too long for the other adapter's frame
