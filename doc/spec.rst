@@ -70,6 +70,9 @@ host_all_tbus / all_host_tbus       km_tbus_req/rsp_t    table bus; responses OR
 time_all_time                       km_time_t            local time, cycle starts and numbers, sync_ok
 sync_time_ctl                       km_tctl_t            rate trim, correction, origin, sync_ok
 host_buf_tx[3]                      km_avst_tx_t         host frames tt, rc, be (channel = VL or mask)
+buf_host_rx[3]                      km_avst_rx_t         host RX frames tt, rc, be; ``avst_rx_tt_vl_o``
+                                                         and ``avst_rx_rc_vl_o`` carry the frame's
+                                                         16-bit VL ID
 buf_shp_desc / shp_buf_rel          km_txdesc_t          RC frames to the shaper and released back
 buf_sch_qhead[c][5]                 km_qhead_t           heads of RC0..RC3 and BE of channel c
 sch_buf_ttpop / buf_sch_ttpop_rsp   km_tt_pop(_rsp)_t    stage the oldest TT frame of a VL
@@ -229,7 +232,8 @@ VL flags: 0 valid, 1 tx enable, 2 rx enable, [4:3] class (0 TT, 1 RC), 5 deliver
 integrity check, [9:8] RC level, [14:12] transmit channel mask. Dispatch and acceptance entries
 are sorted by offset. Dispatch modes: 0 reservation, 1 shuffling, 2 preemption. ``res_by`` and
 ``pre_by`` are the host's free-by times of the next RESERVE and PREEMPT entry (selector 0 none,
-1 this cycle, 2 next cycle; ``units/sched.rst``).
+1 this cycle, 2 next cycle; ``units/sched.rst``). After reset VL words 0-1 read 0 in both banks.
+Words 2-4 are undefined until written, so write every VL's words before a bank's first commit.
 
 Commit image: the CRC the host writes to COMMIT_CRC is zlib's CRC-32 of these words, each as four
 bytes, least significant first, in this order: for channel 0, 1, ... in turn, that channel's
