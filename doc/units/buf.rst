@@ -176,8 +176,11 @@ shadow binds when only it passes [R1]. The decision is made after eop, from a lo
 eop (a frame stalled across a table write or a swap is judged on the tables of its decision),
 so the whole frame is written first; a tt or rc frame whose channel field is NUM_VL or more is
 dropped with ``tx_vl_drop`` on channel 0's port counters and no VL event; the eop beat of a TT/RC frame is held back and the tail beats carry padding to
-59 bytes and the SN (0 after reset, then 1..255, wrapping to 1). Refcount = popcount(bound
-mask). The diagnostic frame is taken by the BE writer, or the RC writer when ``diag_rc``, only
+59 bytes and the SN (0 after reset, then 1..255, wrapping to 1). The bound mask is mask & ch_en
+at the decision: a channel disabled then gets no replica and no count. Refcount =
+popcount(bound mask). A BE frame over 1,514 bytes (destination through payload), or a TT/RC
+frame over 1,518 bytes on the wire, is refused (``q_drop`` / ``tx_drop``), whatever MFS. The
+diagnostic frame is taken by the BE writer, or the RC writer when ``diag_rc``, only
 at a frame boundary, alternating with host frames.
 
 Queues and commands
@@ -189,7 +192,10 @@ queue (TT, or a disabled channel: released). A push over ``ref_limit[ch][class]`
 ring, or to a disabled channel, is released for that channel only. A disabled channel's RC/BE
 queues are popped and released; its TT rings are flushed (``tt_flush``) by the disable flush:
 128 cycles after the disable, so frames admitted before it are in their rings, one VL per
-cycle or so; a disable during a pass starts it again. A bank swap is handled by the settle.
+cycle or so; a disable during a pass starts it again. The disable's ``q_drop`` and ``tt_flush``
+counts are complete 0.1 to 12.6 µs after the CH_EN write (bench) and within 14.9 µs (flight),
+about 7.4 µs with a 1G frame on the line (measured); an RC frame still in the shaper counts
+``q_drop`` when it is released. A bank swap is handled by the settle.
 
 TT frames across a commit
 -------------------------
@@ -352,7 +358,8 @@ TT/RC host frame, VL field >= NUM_VL             ``tx_vl_drop`` on channel 0
 BE host frame fails a check                      ``q_drop`` on each channel of its sideband mask
 shaper drop (``shp_buf_rel_drop_i``)             KM_VC_TX_DROP for the VL, frame freed
 replica over the reference limit, ring full,     ``q_drop`` on that channel
-channel disabled at push; settle append refused
+channel disabled since the decision; settle
+append refused
 RC/BE replica flushed from a disabled channel    ``q_drop`` on that channel
 TT ring entry flushed (settle, disable)          ``tt_flush`` on that channel
 RX reservation refused                           none here: km_ingress counts ``no_buffer``
