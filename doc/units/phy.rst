@@ -122,6 +122,9 @@ The first start word of an open adapter takes the output; its frame goes out who
 A start word of the other open adapter meanwhile waits at the head of its FIFO (XGMII) or in
 its gearbox output (GMII/MII); if it would wait past ``RX_WAIT_FILL_MAX`` it is dropped. Words
 outside a taken frame (idles, frames of closed adapters) are dropped; every FIFO keeps draining.
+During TRANSITION a new-rate frame is kept if it starts at the pins far enough behind the end of
+an old-rate frame; a closer one counts ``adapter_drop``. Measured for XGMII behind MII: kept
+from 200 ns on, dropped at 0 to 128 ns; the other rate pairs were not measured.
 
 SFD pulses of open adapters go out as they come (two in one cycle: one a cycle later, 2 ns on
 the stamp). Per adapter the mux counts pulses minus start words; an adapter opens or closes

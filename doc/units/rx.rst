@@ -149,13 +149,15 @@ destination = PCF, not a good PCF  port ``pcf_drop``   Ethertype 0x891D, 60 byte
 VL lookup: valid, rx_en, tag,      port ``unknown_vl`` at sop, nothing buffered
 TT or RC
 BE: station, broadcast, promisc    port ``addr_drop``  at sop, nothing buffered
-reservation refused / FIFO full    port ``no_buffer``  whole frame
+beat FIFO full                     port ``no_buffer``  whole frame
 MAC error flag                     (MAC counters)      freed
 len + 4 > MFS                      KM_VC_MFS_DROP      [R11]
 TT: no open window took the frame  KM_VC_TT_DROP
 RC: t + JIT < B + BAG              KM_VC_BAG_VIOL      GCRA on base B, below [R6]
 SN integrity (flag set)            KM_VC_INTEGRITY     SN 0, or PSN+1 .. PSN+1+MCFL in 1..255;
                                                        any refusal sets PSN = SN
+reservation refused, every check   port ``no_buffer``  whole frame
+passed
 accepted                           KM_VC_RX_OK         + KM_VC_TT_RX for TT, one cycle later
 ================================== =================== ===========================================
 

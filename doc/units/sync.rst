@@ -36,8 +36,9 @@ Acceptance and permanence
 -------------------------
 
 A PCF from ingress (destination, Ethertype, 64 bytes, FCS good) is accepted with our sync
-domain, type 1 (IN), 2 (CS) or 3 (CA), and ``tc / 2^16 <= max_tx_delay`` [S10]; counted
-``pcf_rx`` or ``pcf_drop`` per channel. Then, in integer ns (the tc fraction is dropped)::
+domain, type 1 (IN), 2 (CS) or 3 (CA), and ``tc >> 16 <= max_tx_delay`` (the fraction is
+dropped here too) [S10]; counted ``pcf_rx`` or ``pcf_drop`` per channel. Then, in integer ns
+(the tc fraction is dropped)::
 
   perm = rx_ns + max_tx_delay − (tc + wire_delay[ch] + rx_delay[ch][rate])
   count = bits set in (membership & ~memb_ignore)

@@ -42,9 +42,9 @@ stops (``units/sched.rst``). The first origin after that drops ``ic_valid`` and 
 for one core cycle and is taken in the next, with its pulses: every unit restarts on the new
 timeline as it does after a clear. ``en`` low clears the cycles in every role.
 
-Roles. KM_ROLE_FREE: with ``en`` the first integration cycle starts now (ic 0, so
-``cc_valid`` at once), ``sync_ok`` = 1, origin commands are ignored, and ``en`` low clears the
-cycles. SM, SC: origin, clear (coasting, above) and ``sync_ok`` come from the sync engine.
+Roles. KM_ROLE_FREE: ``sync_ok`` = 1 whatever ``en``; with ``en`` the first integration cycle
+starts now (ic 0, so ``cc_valid`` at once), origin commands are ignored, and ``en`` low clears
+the cycles. SM, SC: origin, clear (coasting, above) and ``sync_ok`` come from the sync engine.
 
 Checks: time strictly increasing and stepping at most 4 ns, cc implies ic, cc pulses on ic
 pulses with equal starts, consecutive cycle numbers, one correction term per cycle, host writes
