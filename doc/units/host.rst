@@ -192,7 +192,7 @@ km_sch_walk     no RAM read: cycles after the swap read the active bank; an old 
 Image order (each word CRC'd as four bytes, least significant first):
 
 ==========================  ===================================================================
-for each channel c          dispatch count (0x800), dispatch words 0 .. 2 × count − 1;
+for each channel c          dispatch count (0x800), dispatch words 0 .. 4 × count − 1;
                             acceptance count (0x800), for each entry words 0, 1, 2 and a zero
                             for word 3 (not read)
 for each VL v               words 8v + 0 .. 8v + 4
