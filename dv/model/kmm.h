@@ -124,6 +124,7 @@ typedef struct kmm_txexp {
   int on_wire;                      /* BE: its start of frame is out, so the timer stopped */
   uint64_t t_end;                   /* BE on the line: end of frame at the pins */
   int may_miss;                     /* BE: the rule allows either; missing counts q_drop */
+  int flush_either;                 /* RC/BE queued at a channel disable: sent once or q_drop */
   int mode;                         /* TT: the dispatch entry's mode (KMM_TTM_*) */
   uint64_t id;                      /* host frame sequence number */
   kmm_frame_t f;                    /* as on the wire: destination through FCS */

@@ -402,6 +402,7 @@ int km_tb_tick(long long core_cycle, double sim_ns, double dut_ns, int cc_valid,
   tb_vlpoll_tick(cc_valid, cc_num, cc_start);
   tb_sc_tick(cc_valid, (unsigned)cc_num, cc_start, ic_valid, (unsigned)ic_num, ic_start);
   if (tb.phase < TB_P_RUN && tb.sc.enable_at) net_before_enable();
+  tb_chen_poll();
   switch (tb.phase) {
     case TB_P_RESET:
       if (!rst_n) tb.rst_seen = 1;
@@ -699,6 +700,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_diag_final();
   tb_syncchk_final();
   tb_line_final();
+  tb_chen_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

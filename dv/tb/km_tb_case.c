@@ -352,6 +352,9 @@ int tb_load_case(const char *path) {
       }
       if (n->t_rel > tb.last_stim) tb.last_stim = n->t_rel;
       tb.nnet++;
+    } else if (!strcmp(kind, "chen")) {
+      // 'chen <t> <mask>': CH_EN written with mask at t, or t after the enable ('enable+<t>')
+      tb_chen_add(a, (int)strtol(b, NULL, 0));
     } else if (!strcmp(kind, "load")) {
       load_stream(line);
     } else if (!strcmp(kind, "peer")) {
@@ -460,6 +463,7 @@ int tb_load_case(const char *path) {
       } else if (tb_cmtload_opt(a, v)) {
       } else if (tb_early_opt(a, v)) {
       } else if (tb_vlpoll_opt(a, v)) {
+      } else if (tb_chen_opt(a, v)) {
       } else if (tb_line_opt(a, v)) {
       } else if (tb_phy_opt(a, line) || tb_diag_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;

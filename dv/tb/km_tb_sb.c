@@ -76,6 +76,11 @@ static kmm_txexp_t *take(kmm_txq_t *q, const kmm_frame_t *f, int ch, const char 
   if (!e) return NULL;
   for (int i = 0; i < pos; i++) {
     kmm_txexp_t *m = kmm_txq_pop(q);
+    if (m->flush_either) {  // taken by a channel disable's flush
+      tb.es.pc[ch][KMM_PC_Q_DROP]++;
+      free(m);
+      continue;
+    }
     if (q == &tb.es.be_exp[ch] && m->may_miss) {  // the queue rule allows it
       tb.es.pc[ch][KMM_PC_Q_DROP]++;
       free(m);
@@ -176,6 +181,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
         describe("RC frame later than its jitter bound", ch, f, sof);
       }
       tb_txchk_rc(ch, idx, e, sof, f);
+      tb_chen_sent(ch, e);
       tb_line_lower(ch, rate, KMM_CLS_RC, f, sof, 0);
     }
     tb.tx_seen[ch][v->cls]++;
@@ -195,6 +201,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
       sof > (double)(e->t_head + c->hol_timeout) + TB_HOL_START_NS)
     describe("BE frame started after its HOL deadline", ch, f, sof);
   tb_phy_sent(ch, e, sof);
+  tb_chen_sent(ch, e);
   tb_txchk_be_taken(ch, sof);
   tb.tx_seen[ch][KMM_CLS_BE]++;
   kmm_es_tx_done(es, ch, KMM_CLS_BE, -1, f->len);
