@@ -51,8 +51,14 @@ module km_buf_settle_chk
     else if (st_busy) in_state[state] <= in_state[state] + 1;
   end
 
+  // +km_settle_cycles_off: the unit bench's over-rate run, which pops past the specified rate,
+  // measures the settle length instead of asserting it
+  bit cycles_check_on;
+  initial cycles_check_on = !$test$plusargs("km_settle_cycles_off");
+
   a_settle_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n) st_busy |-> int'(cyc_q) < SETTLE_MAX)
+  assert property (@(posedge clk) disable iff (!rst_n || !cycles_check_on)
+      st_busy |-> int'(cyc_q) < SETTLE_MAX)
   else
     $error(
         "settle past %0d cycles, per state from VLRD: %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
