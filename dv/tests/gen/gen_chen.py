@@ -26,7 +26,7 @@ def new_case(name, title):
 # enabled again 3.3 us after the trial starts; the next trial's long frame must be sent.
 RATES = ["10G", "1G"]
 BLOCK_LEN = (1514, 150)         # about 1.3 us on the line at 10G and 1G
-DECIDE = (1607, 1017)           # trial start to the head's decision in this bench, ns per channel
+DECIDE = (1597, 1017)           # trial start to the head's decision in this bench, ns per channel
 SWEEP = range(-16, 18, 2)       # clear write issued this far from the decision, ns
 # trial starts moved by 0, 2 and 4 ns: with the 5 ns Wishbone clock the write then lands on every
 # core cycle around the decision, not on every second or third one
@@ -90,22 +90,16 @@ WRITE_BEFORE = 5000             # COMMIT_CYCLE rewrite before the target, inside
 
 
 def settle_tables(c):
-    c.vl(5, 0x0D05, "tt", mask=1, flags="tx")
-    c.vl(6, 0x0D06, "rc", mask=1, flags="tx", prio=1, bag=2000, jit=2000)
+    c.vl(5, 0x1005, "tt", mask=1, flags="tx")
+    c.vl(6, 0x1006, "rc", mask=1, flags="tx", prio=1, bag=2000, jit=2000)
     c.disp(0, 6000, 5)
     c.disp(0, 14000, 5)
 
 
-def chen_pass(c, start, relative=""):
-    for d in PASS_POINTS:
-        c.lines.append(f"chen {relative}{start + d} 1")
-        c.lines.append(f"chen {relative}{start + d + 500} 3")
-
-
-def gen_settle():
+def gen_settle(name, num_ch):
     rng = random.Random(82)
-    c = new_case("chen_settle", "CH_EN cleared during the settle passes")
-    common_regs(c, ["10G", "10G"], ic_dur=CC)
+    c = new_case(name, f"CH_EN cleared during the settle passes, {num_ch} channels")
+    common_regs(c, ["10G"] * num_ch, ic_dur=CC)
     c.reg("commit_lead", 18000)
     c.reg("transition", 6000)
     c.opt("bp_tx", 10)
@@ -113,24 +107,31 @@ def gen_settle():
     c.lines.append("bank 1")
     settle_tables(c)
     c.lines.append("bank -")
-    chen_pass(c, 0, "enable+")
+    all_ch = (1 << num_ch) - 1
+
+    def cut_pass(start, relative=""):
+        for d in PASS_POINTS:
+            c.lines.append(f"chen {relative}{start + d} {all_ch & ~2}")
+            c.lines.append(f"chen {relative}{start + d + 500} {all_ch}")
+
+    cut_pass(0, "enable+")
     cyc = 4
-    for bank in (1, 0):  # swaps, each pass cut three times
+    for bank in (1, 0):  # swaps
         target = cyc + 2
         c.lines.append(f"commit {cyc * CC + 9000} {bank} {target} ok")
-        chen_pass(c, target * CC)
+        cut_pass(target * CC)
         cyc = target + 1
     for _ in range(2):  # refused on the re-check: the undo pass
         target = cyc + 2
         move = target * CC - WRITE_BEFORE
         c.lines.append(f"commit {cyc * CC + 9000} 1 {target} movefail {move} {target}")
-        chen_pass(c, move)
+        cut_pass(move)
         cyc = target + 1
     for n in range(1, cyc + 2):
         for off in (2000, 10000):
-            c.host_frame("tt", 5, n * CC + off, vl_host_frame(0x0D05, rng.randrange(64, 300), rng))
+            c.host_frame("tt", 5, n * CC + off, vl_host_frame(0x1005, rng.randrange(64, 300), rng))
         for off in range(500, CC, 2500):
-            c.host_frame("rc", 6, n * CC + off, vl_host_frame(0x0D06, rng.randrange(64, 200), rng))
+            c.host_frame("rc", 6, n * CC + off, vl_host_frame(0x1006, rng.randrange(64, 200), rng))
     c.load_be(1, PEER.replace(":", ""), 64, 600, 3000, (cyc + 2) * CC)
     c.opt("max_cycles", ((cyc + 4) * CC + 400000) // 2)
     c.write()
@@ -138,4 +139,5 @@ def gen_settle():
 
 if __name__ == "__main__":
     gen_lower()
-    gen_settle()
+    gen_settle("chen_settle", 2)
+    gen_settle("chen_settle_flight", 3)
