@@ -7,8 +7,19 @@ probes or reasoning: a line and a reason each. Work may land with these; a relea
 Failing tests
 -------------
 
-Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
-failures, not counted.
+Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the first error of
+the run must show: they run in ``make test`` and such a failure is reported as known, not
+counted. Any other failure of a listed test counts, as does a missing result.
+
+* tb_chen_lower (``a_cmd_queue``): CH_EN cleared in the cycle after the scheduler takes an RC or
+  BE head lets the disable flush pop that head; the command finds its queue empty and ends void
+  with no answer, so km_sch_tx waits for its beats and the port sends nothing until reset. Each
+  of the ten sweeps (two channels, RC0-RC3 and BE) alone fires it.
+* tb_chen_settle, tb_chen_settle_flight (``a_settle_cycles``): a settle's ring probe on a
+  disabled channel waits behind the disable flush, which km_buf_txq serves first, past
+  SETTLE_MAX (bench: 15 cycles in PROBE); its VL stays locked for pops and pushes on every
+  channel meanwhile. A disable in the pass after the enable, after a swap or after a code-11
+  refusal each fires it.
 
 
 Not built or not run
@@ -466,7 +477,8 @@ Weaknesses
   the closest).
 * Settle bound: SETTLE_MAX (and the code-16 LEAD term built on it) assumes at most one TT pop in
   flight per channel. unit_buf_mgr_overrate, with pops at 30-100 % a cycle and two in flight,
-  passes the bound (a known failure: stimulus past the specified pop rate). The commit check does
+  runs with ``a_settle_cycles`` off and MEASURES the longest settle: 33 cycles against
+  SETTLE_MAX 19 (seed 5), with every phase run and every other check passing. The commit check does
   not bound the spacing of dispatch entries; tb_tt_dense_commit (entries 3 ns apart, most of them
   misses, across commits) passes with settles of at most 15 cycles and every TT frame inside
   16 ns, as the scheduler keeps one pop in flight.

@@ -1390,6 +1390,57 @@ Not covered: a started frame of a VL that becomes RC (the model flushes every co
 table reads "copies on channels not in N's mask"); appends into a full ring or onto a disabled
 channel; a commit armed before the previous pass ends.
 
+Over-rate run. unit_buf_mgr_overrate (seed 5) drives TT pops at 30-100 % a cycle with two in
+flight per channel, past the specified pop rate, where a settle may exceed SETTLE_MAX; it runs
+with ``+km_settle_cycles_off``, which turns off ``a_settle_cycles`` alone (a plusarg of
+``km_buf_settle_chk``), and the bench MEASURES the longest settle against SETTLE_MAX. All 16
+phases run and every other check and assertion counts. Results: 33 cycles over 595 settles
+(SETTLE_MAX 19), TEST PASSED, on main's design and with the settle ahead of the disable flush
+(branch rtl-txq, a3d634f) alike; 2-4 s of CPU. It is not a known failure.
+
+Channel disables under traffic
+------------------------------
+
+Cases from ``dv/tests/gen/gen_chen.py``, make fragment ``dv/tb/chen.mk``; record ``chen`` and
+``opt chen_live`` (``dv/tests/gen/README.rst``). The model takes the register map's CH_EN (RW,
+no restriction) and the buffer unit's Queues and commands: at a disable each RC or BE replica
+then queued on the channel is sent once or counted ``q_drop`` (the scoreboard takes either,
+never both, and the port counters are read at the end), its TT rings count ``tt_flush``, and the
+dispatch walk restarts with the communication cycle after the enable.
+
+======================  ========  ===============================================================
+test                    config    what
+======================  ========  ===============================================================
+tb_chen_lower           bench     ch0 10G, ch1 1G. Per trial a long BE frame holds the port while
+                        10G + 1G  one frame waits in the queue under test and one in each lower
+                                  queue; CH_EN bit c is cleared from 16 ns before to 16 ns after
+                                  the scheduler takes the head, in 2 ns steps, at three Wishbone
+                                  clock phases, for RC0-RC3 and BE on both channels (510 trials),
+                                  and set 3.3 us after the trial starts. The channel must send
+                                  the next trial's BE frame (``opt chen_live``), a TT frame every
+                                  cycle and at the end one frame of every class; the other
+                                  channel sends every RC and BE frame
+tb_chen_settle          bench     no traffic on ch1, TT, RC and BE on ch0. CH_EN bit 1 cleared
+                        10G       and set 500 ns later at 200, 900 and 1,600 ns into each pass:
+                                  the pass of the BANK write at programming (from the enable),
+                                  two post-swap passes, two undo passes after a COMMIT_CYCLE write
+                                  refused with code 11; ``a_settle_cycles`` on, ch0's frames at
+                                  their dispatch times and eligibilities
+tb_chen_settle_flight   flight    the same with three channels, ch1 cut
+======================  ========  ===============================================================
+
+Results at this writing. On main's design tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
+the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
+ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
+past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
+enable, the post-swap passes and the undo passes each alone fire it; tb_chen_settle_flight stops
+there too ("past 20 cycles", 16 in PROBE). An earlier form of tb_chen_lower, with four frames in
+one queue so that the flush never empties it, ran to its end on main's design with 0 errors
+(750 trials, 1,074 and 1,116 replicas flushed, 636 and 607 taken first by the scheduler, 123 s
+of CPU), which tries the model's side of a disable. With branch rtl-txq merged (a3d634f, the settle ahead of the flush)
+tb_chen_settle passes: 15 disables, ch0 sent 34 TT, 136 RC and 121 BE frames, 13 s of CPU.
+tb_chen_lower was not run with a mend of its fault, which no branch held at this writing.
+
 Redundancy manager unit bench
 -----------------------------
 
