@@ -1426,20 +1426,25 @@ tb_chen_settle          bench     no traffic on ch1, TT, RC and BE on ch0. CH_EN
                                   two post-swap passes, two undo passes after a COMMIT_CYCLE write
                                   refused with code 11; ``a_settle_cycles`` on, ch0's frames at
                                   their dispatch times and eligibilities
-tb_chen_settle_flight   flight    the same with three channels, ch1 cut
 ======================  ========  ===============================================================
 
 Results at this writing. On main's design tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
 the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
 ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
 past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
-enable, the post-swap passes and the undo passes each alone fire it; tb_chen_settle_flight stops
-there too ("past 20 cycles", 16 in PROBE). An earlier form of tb_chen_lower, with four frames in
-one queue so that the flush never empties it, ran to its end on main's design with 0 errors
-(750 trials, 1,074 and 1,116 replicas flushed, 636 and 607 taken first by the scheduler, 123 s
-of CPU), which tries the model's side of a disable. With branch rtl-txq merged (a3d634f, the settle ahead of the flush)
-tb_chen_settle passes: 15 disables, ch0 sent 34 TT, 136 RC and 121 BE frames, 13 s of CPU.
-tb_chen_lower was not run with a mend of its fault, which no branch held at this writing.
+enable, the post-swap passes and the undo passes each alone fire it. With branch rtl-txq merged
+(a3d634f, the settle ahead of the flush) tb_chen_settle passes: 15 disables, ch0 sent 34 TT,
+136 RC and 121 BE frames, 11-13 s of CPU. tb_chen_lower was not run with a mend of its fault,
+which no branch held at this writing, so its run time to the end is not measured. An earlier
+form of it, with four frames in one queue so that the flush never empties it, ran to its end on
+main's design with 0 errors (750 trials, 1,074 and 1,116 replicas flushed, 636 and 607 taken
+first by the scheduler, 123 s of CPU), which tries the model's side of a disable.
+
+Not in the suite: a flight form of tb_chen_settle. Its case, three channels with ch1 cut, stops
+at ``a_settle_cycles`` on main's design 0.6 us after the enable ("past 20 cycles", 16 in PROBE),
+but without any CH_EN write it fails on its own: the shaper drops 45 frames of its RC VL on ch0
+(``tx_drop`` 45, model 0) and the first commit stays in CHECKING past its target. Not
+investigated; flight has no channel-disable test.
 
 Redundancy manager unit bench
 -----------------------------
