@@ -1395,8 +1395,8 @@ flight per channel, past the specified pop rate, where a settle may exceed SETTL
 with ``+km_settle_cycles_off``, which turns off ``a_settle_cycles`` alone (a plusarg of
 ``km_buf_settle_chk``), and the bench MEASURES the longest settle against SETTLE_MAX. All 16
 phases run and every other check and assertion counts. Results: 33 cycles over 595 settles
-(SETTLE_MAX 19), TEST PASSED, on main's design and with the settle ahead of the disable flush
-(branch rtl-txq, a3d634f) alike; 2-4 s of CPU. It is not a known failure.
+(SETTLE_MAX 19), TEST PASSED, on main's design and with the channel-disable changes of commits
+a3d634f and 38392dd merged alike; 2-4 s of CPU. It is not a known failure.
 
 Channel disables under traffic
 ------------------------------
@@ -1432,13 +1432,14 @@ Results at this writing. On main's design tb_chen_lower stops at ``a_cmd_queue``
 the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
 ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
 past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
-enable, the post-swap passes and the undo passes each alone fire it. With branch rtl-txq merged
-(a3d634f, the settle ahead of the flush) tb_chen_settle passes: 15 disables, ch0 sent 34 TT,
-136 RC and 121 BE frames, 11-13 s of CPU. tb_chen_lower was not run with a mend of its fault,
-which no branch held at this writing, so its run time to the end is not measured. An earlier
-form of it, with four frames in one queue so that the flush never empties it, ran to its end on
-main's design with 0 errors (750 trials, 1,074 and 1,116 replicas flushed, 636 and 607 taken
-first by the scheduler, 123 s of CPU), which tries the model's side of a disable.
+enable, the post-swap passes and the undo passes each alone fire it. With commits a3d634f (the
+settle ahead of the disable flush) and 38392dd (a decided lower frame always meets its queue
+head) merged on a scratch branch both pass: tb_chen_lower with 0 errors, 619 and 590 replicas
+flushed on ch0 and ch1, 376 and 430 taken by the scheduler first, 130 TT frames on each channel,
+78 s of CPU; tb_chen_settle with 15 disables, ch0 sending 34 TT, 136 RC and 121 BE frames, 13 s
+of CPU (with a3d634f alone it passes as well). An earlier form of tb_chen_lower, with four
+frames in one queue so that the flush never empties it, ran to its end on main's design with 0
+errors (750 trials, 123 s of CPU).
 
 Not in the suite: a flight form of tb_chen_settle. Its case, three channels with ch1 cut, stops
 at ``a_settle_cycles`` on main's design 0.6 us after the enable ("past 20 cycles", 16 in PROBE),
