@@ -140,3 +140,4 @@ def gen_settle(name, num_ch):
 if __name__ == "__main__":
     gen_lower()
     gen_settle("chen_settle", 2)
+    gen_settle("chen_settle_flight", 3)
