@@ -87,6 +87,28 @@ def gen_lower():
 # BANK write at programming), after a swap, and after a COMMIT_CYCLE write refused with code 11.
 PASS_POINTS = (200, 900, 1600)  # ns into the pass
 WRITE_BEFORE = 5000             # COMMIT_CYCLE rewrite before the target, inside COMMIT_LEAD
+COMMIT_LEAD = 18000
+ISSUE_AT = 9000                 # COMMIT issued this far into a cycle
+WB_WRITE = 12                   # ns per table write from this testbench (measured)
+DONE_READ = 1000                # the testbench reads DONE this long after the settle pass
+
+
+def settle_timing(num_ch):
+    """What the configuration's sizes ask of the case: RC frames of one VL at most one per shaper
+    pass (2 x NUM_VL cycles, units/sched.rst); COMMIT ahead of its target by the shadow load, the
+    image walk and COMMIT_LEAD (units/host.rst); the next COMMIT after DONE, which waits for the
+    post-swap settle pass (units/buf.rst)."""
+    num_vl = 1024 if num_ch == 3 else 64
+    walk = 95000 if num_ch == 3 else 6000              # image walk, its upper bound
+    rc_gap = 5000 if num_ch == 3 else 2500             # flight pass 4.1 us
+    settle_pass = (128 + (17 + num_ch) * num_vl) * 2   # SETTLE_MAX = 17 + NUM_CH cycles a VL
+
+    def ahead(full_load):  # cycles from the issuing one to the target
+        load = 5 * num_vl * WB_WRITE if full_load else 0   # a bank's first load: every VL word
+        return -(-(ISSUE_AT + load + walk + COMMIT_LEAD) // CC)
+
+    after_swap = max(1, -(-(settle_pass + DONE_READ - ISSUE_AT) // CC))
+    return rc_gap, ahead, after_swap
 
 
 def settle_tables(c):
@@ -98,9 +120,10 @@ def settle_tables(c):
 
 def gen_settle(name, num_ch):
     rng = random.Random(82)
+    rc_gap, ahead, after_swap = settle_timing(num_ch)
     c = new_case(name, f"CH_EN cleared during the settle passes, {num_ch} channels")
     common_regs(c, ["10G"] * num_ch, ic_dur=CC)
-    c.reg("commit_lead", 18000)
+    c.reg("commit_lead", COMMIT_LEAD)
     c.reg("transition", 6000)
     c.opt("bp_tx", 10)
     settle_tables(c)
@@ -116,21 +139,21 @@ def gen_settle(name, num_ch):
 
     cut_pass(0, "enable+")
     cyc = 4
-    for bank in (1, 0):  # swaps
-        target = cyc + 2
-        c.lines.append(f"commit {cyc * CC + 9000} {bank} {target} ok")
+    for bank in (1, 0):  # swaps, each the first load into its bank
+        target = cyc + ahead(True)
+        c.lines.append(f"commit {cyc * CC + ISSUE_AT} {bank} {target} ok")
         cut_pass(target * CC)
-        cyc = target + 1
+        cyc = target + after_swap
     for _ in range(2):  # refused on the re-check: the undo pass
-        target = cyc + 2
+        target = cyc + ahead(False)
         move = target * CC - WRITE_BEFORE
-        c.lines.append(f"commit {cyc * CC + 9000} 1 {target} movefail {move} {target}")
+        c.lines.append(f"commit {cyc * CC + ISSUE_AT} 1 {target} movefail {move} {target}")
         cut_pass(move)
         cyc = target + 1
     for n in range(1, cyc + 2):
         for off in (2000, 10000):
             c.host_frame("tt", 5, n * CC + off, vl_host_frame(0x1005, rng.randrange(64, 300), rng))
-        for off in range(500, CC, 2500):
+        for off in range(500, CC, rc_gap):
             c.host_frame("rc", 6, n * CC + off, vl_host_frame(0x1006, rng.randrange(64, 200), rng))
     c.load_be(1, PEER.replace(":", ""), 64, 600, 3000, (cyc + 2) * CC)
     c.opt("max_cycles", ((cyc + 4) * CC + 400000) // 2)
