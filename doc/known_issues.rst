@@ -16,11 +16,11 @@ counted. Any other failure of a listed test counts, as does a missing result.
   with no answer, so km_sch_tx waits for its beats and the port sends nothing until reset. Each
   of the ten sweeps (two channels, RC0-RC3 and BE) alone fires it. Passes with commits a3d634f
   and 38392dd merged.
-* tb_chen_settle (``a_settle_cycles``): a settle's ring probe on a disabled channel waits behind
-  the disable flush, which km_buf_txq serves first, past SETTLE_MAX (15 cycles in PROBE); its VL
-  stays locked for pops and pushes on every channel meanwhile. A disable in the pass after the
-  enable, after a swap or after a code-11 refusal each fires it. Passes with commit a3d634f
-  merged.
+* tb_chen_settle, tb_chen_settle_flight (``a_settle_cycles``): a settle's ring probe on a
+  disabled channel waits behind the disable flush, which km_buf_txq serves first, past
+  SETTLE_MAX (15 cycles in PROBE, flight 16); its VL stays locked for pops and pushes on every
+  channel meanwhile. A disable in the pass after the enable, after a swap or after a code-11
+  refusal each fires it. Passes with commit a3d634f merged.
 
 
 Not built or not run

@@ -1427,6 +1427,11 @@ tb_chen_settle          bench     no traffic on ch1, TT, RC and BE on ch0. CH_EN
                                   two post-swap passes, two undo passes after a COMMIT_CYCLE write
                                   refused with code 11; ``a_settle_cycles`` on, ch0's frames at
                                   their dispatch times and eligibilities
+tb_chen_settle_flight   flight    the same with three channels, ch1 cut. Spaced for flight's
+                        10G       sizes: the RC VL's frames 5 us apart (a shaper pass is 4.1 us),
+                                  each COMMIT ahead of its target by the shadow load, the image
+                                  walk's 95 us and COMMIT_LEAD (10 cycles for a bank's first
+                                  load, else 7), the next one after the 41.2 us settle pass
 ======================  ========  ===============================================================
 
 Results at this writing. On main's design tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
@@ -1442,11 +1447,12 @@ of CPU (with a3d634f alone it passes as well). An earlier form of tb_chen_lower,
 frames in one queue so that the flush never empties it, ran to its end on main's design with 0
 errors (750 trials, 123 s of CPU).
 
-Not in the suite: a flight form of tb_chen_settle. Its case, three channels with ch1 cut, stops
-at ``a_settle_cycles`` on main's design 0.6 us after the enable ("past 20 cycles", 16 in PROBE),
-but without any CH_EN write it fails on its own: the shaper drops 45 frames of its RC VL on ch0
-(``tx_drop`` 45, model 0) and the first commit stays in CHECKING past its target. Not
-investigated; flight has no channel-disable test.
+tb_chen_settle_flight on main's design stops at ``a_settle_cycles`` 0.6 us after the enable
+("settle past 20 cycles, per state from VLRD: 1 1 1 16"), 2 s of CPU; its case without the
+CH_EN writes (a scratch copy, not in the suite) passes there: 4 commits on their cycles, ch0
+sent 90 TT, 180 RC and 306 BE frames, 58 s of CPU. With branch rtl-txq (a3d634f and 38392dd)
+merged on a scratch branch the test passes: 15 disables, the same frames, 64 s of CPU; with
+a3d634f alone it passes as well (49 s).
 
 Redundancy manager unit bench
 -----------------------------
