@@ -262,7 +262,9 @@ COMMIT_CYCLE re-check but a jump's, the target unchanged, no code 13, no failure
 and the target's ``cc_pulse`` swaps; arming and moves only with ``settle_busy`` low; swap exactly when
 active changes, armed and transition only while locked, no COMMIT while locked, shadow rates
 stable while locked, one CRC step per image word, the whole image (count from the counts read)
-before arming, image-read request held until taken and one in flight. ``km_host_ctl_chk``: no
+before arming, image-read request held until taken and one in flight; ``transition`` rises only
+with a commit swap and falls at ``cc_start + TRANSITION`` (within 16 ns), and the release comes
+after it with ``settle_busy`` and ``old_busy`` low. ``km_host_ctl_chk``: no
 table write reaches VL, DISP or ACC while locked, commit requests are reads, each answer goes to
 one requester; a shadow VL write waits at most VLT_LAT cycles for ``vlt_old_busy``, and only
 unlocked.

@@ -55,7 +55,7 @@ module km_host_commit
     ST_DRAIN    = 4'd7,   // last answers and checks, then the CRC compare
     ST_ARM      = 4'd8,   // wait for the reach tracker, then arm or late
     ST_ARMED    = 4'd9,
-    ST_TRANS    = 4'd10,
+    ST_TRANS    = 4'd10,  // TRANSITION, then until the retired bank is released
     ST_ACC_WRAP = 4'd11   // acceptance entries again, against the windows reaching the next cycle
   } state_e;
 
@@ -126,6 +126,7 @@ module km_host_commit
   logic                            target_en;
   logic                            fail_late;
   logic                            swap_hit;
+  logic                            in_trans;  // TRANSITION ns; the release may come later
   logic                            trans_done;
   logic                            active;
   logic                            swap;
@@ -461,6 +462,7 @@ module km_host_commit
       .late_code_o  (late_code),
       .fail_cclen_o (fail_cclen),
       .swap_hit_o   (swap_hit),
+      .transition_o (in_trans),
       .trans_done_o (trans_done),
       .active_o     (active),
       .swap_o       (swap),
@@ -553,14 +555,14 @@ module km_host_commit
     bank_o.armed      = state_q == ST_ARMED;
     bank_o.target_cc  = target;
     bank_o.swap       = swap;
-    bank_o.transition = state_q == ST_TRANS;
+    bank_o.transition = in_trans;
   end
 
   always_comb begin
     status_o               = '0;
     status_o.armed         = state_q == ST_ARMED;
     status_o.locked        = shadow_locked_o;
-    status_o.in_transition = state_q == ST_TRANS;
+    status_o.in_transition = in_trans;
     status_o.checking      = reading || state_q == ST_DRAIN || state_q == ST_ARM;
     status_o.frozen        = frozen;
     status_o.done          = done_q;

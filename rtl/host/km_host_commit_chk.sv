@@ -1,6 +1,7 @@
 // Assertions for km_host_commit: swaps only at the armed target's cycle start, the shadow held
 // while locked, one CRC step per image word and a whole image before arming, read handshake,
-// and past the point of no return neither a move nor a failure but a jump.
+// and past the point of no return neither a move nor a failure but a jump; TRANSITION timed
+// from the target's cycle start, and the release after it.
 module km_host_commit_chk
   import km_pkg::*;
   import km_host_pkg::*;
@@ -39,7 +40,9 @@ module km_host_commit_chk
     input logic fail_cclen,
     input logic fail_late,
     input km_commit_code_e late_code,
-    input logic settle_busy_i
+    input logic settle_busy_i,
+    input logic old_busy_i,
+    input logic trans_done
 );
 
   localparam int WORDS_W = 24;
@@ -47,6 +50,8 @@ module km_host_commit_chk
   localparam int FIXED_WORDS = 2 * NUM_CH + (KM_VLW_SKEW + 1) * NUM_VL + NUM_CH;
   localparam int DISP_ENTRY_WORDS = 4;
   localparam int ACC_ENTRY_WORDS = 4;
+  // TRANSITION's end: registered candidate and compare, a few core cycles of local time
+  localparam int TRANS_END_SLACK_NS = 16;
 
   logic [WORDS_W-1:0] words_q;
   logic               image_word;  // the wrap pass re-reads acceptance words outside the image
@@ -153,6 +158,38 @@ module km_host_commit_chk
   a_epoch_between_passes :
   assert property (@(posedge clk) disable iff (!rst_n) target_en |-> !settle_busy_i);
 
+  // TRANSITION: from the commit swap until cc_start + TRANSITION; the release only after it,
+  // with no settle pass and no retired-bank entry pending
+  km_ns_t trans_end_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) trans_end_q <= '0;
+    else if (swap_hit) trans_end_q <= time_i.cc_start + km_ns_t'(regs_i.transition);
+  end
+
+  a_transition_from_swap :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_o.transition && !$past(
+      bank_o.transition
+  ) |-> bank_o.swap && !$past(
+      direct_swap
+  ));
+
+  a_transition_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_o.transition |-> !km_time_ge(
+      time_i.ns, trans_end_q + km_ns_t'(TRANS_END_SLACK_NS)
+  ));
+
+  a_transition_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      bank_o.transition
+  ) && !bank_o.transition |-> km_time_ge(
+      time_i.ns, trans_end_q
+  ));
+
+  a_release_after_transition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trans_done |-> !bank_o.transition && !settle_busy_i && !old_busy_i);
+
 endmodule
 
 bind km_host_commit km_host_commit_chk u_km_host_commit_chk (
@@ -186,5 +223,7 @@ bind km_host_commit km_host_commit_chk u_km_host_commit_chk (
     .fail_cclen     (fail_cclen),
     .fail_late      (fail_late),
     .late_code      (late_code),
-    .settle_busy_i  (settle_busy_i)
+    .settle_busy_i  (settle_busy_i),
+    .old_busy_i     (old_busy_i),
+    .trans_done     (trans_done)
 );

@@ -25,6 +25,7 @@ module km_host_commit_seq
     output km_commit_code_e              late_code_o,
     output logic                         fail_cclen_o,
     output logic                         swap_hit_o,
+    output logic                         transition_o,   // swap to cc_start + TRANSITION
     output logic                         trans_done_o,   // release the retired bank
     output logic                         active_o,
     output logic                         swap_o,
@@ -289,6 +290,7 @@ module km_host_commit_seq
   assign late_code_o  = late_code;
   assign fail_cclen_o = fail_cclen;
   assign swap_hit_o   = swap_hit;
+  assign transition_o = trans_i && !trans_over_q;
   assign trans_done_o = trans_done;
   assign active_o     = active_q;
   assign swap_o       = swap_q;

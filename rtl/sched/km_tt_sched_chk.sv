@@ -52,7 +52,8 @@ module km_tt_sched_chk
     input logic                              held_bank,
     input logic       [          63:0]       held_tc,
     input tcmp_t                             launch_t,
-    input logic       [PCF_WAIT_W-1:0]       pcf_wait
+    input logic       [PCF_WAIT_W-1:0]       pcf_wait,
+    input logic                              sch_host_old_busy_o
 );
 
   localparam int CNT_W = 16;
@@ -344,10 +345,20 @@ module km_tt_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n) (rq_wr_q - rq_rd_q) <= (RQ_W + 1)'(RQ_N))
   else $error("km_tt_sched: more staged TT frames than the checker tracks");
 
-  // a retired bank is released only after its last TT frame has left the held list
+  // a retired bank is released only after its last TT frame has left the held list: after
+  // TRANSITION, old_busy (which the release waits for) stays high from the swap until then
+  logic old_free_q;  // since the swap, a cycle after TRANSITION with old_busy low
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) old_free_q <= 1'b0;
+    else if (bank.armed || bank.swap) old_free_q <= 1'b0;
+    else if (!bank.transition && !sch_host_old_busy_o) old_free_q <= 1'b1;
+  end
+
   a_old_bank_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    go_held && !held_is_pcf && held_bank != bank.active |-> bank.armed || bank.transition)
+    go_held && !held_is_pcf && held_bank != bank.active |->
+      bank.armed || (!old_free_q && (bank.transition || sch_host_old_busy_o)))
   else $error("km_tt_sched: TT frame of the retired bank sent after its release");
 
   c_tt_rate_next :
@@ -406,5 +417,6 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .held_bank          (held.bank),
     .held_tc            (held.pcf.tc),
     .launch_t           (launch_t),
-    .pcf_wait           (pcf_wait)
+    .pcf_wait           (pcf_wait),
+    .sch_host_old_busy_o(sch_host_old_busy_o)
 );
