@@ -369,7 +369,8 @@ Port counter events, one per frame:
 counter         counts
 ==============  ============================================================================
 RX, RX_OCTETS   every frame the receive MAC ends, whatever its verdict; octets destination
-                through FCS as received (0 for a frame skipped for a bad preamble)
+                through FCS as received, an oversize frame's too, saturating at 2,047 per
+                frame (the event's 11-bit length); 0 for a frame skipped for a bad preamble
 PHY_ERR,        a frame with a MAC error counts exactly one of these, the first that applies
 RUNT,           in this order, and no other receive counter but RX: PHY_ERR, RUNT (under 64
 OVERSIZE,       bytes, FCS not checked, including a fragment of 4 bytes or less), OVERSIZE,

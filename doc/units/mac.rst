@@ -176,9 +176,10 @@ output                  meaning
 rxm_ing_*               beats, destination first, FCS stripped; sfd_ns and rate with sop;
                         fcs_err, runt, oversize, phy_err with eop; never backpressured
 rxm_txm_pause_*         one pulse per good PAUSE frame, with its quanta
-rxm_sta_evt_o           per frame, with its eop beat: rx and rx_octets (destination through
-                        FCS) for every frame; one of phy_err, runt, oversize, fcs_err (below);
-                        pause_rx for a good PAUSE
+rxm_sta_evt_o           per frame, with its eop beat (an oversize frame's once it ends on the
+                        line): rx and rx_octets (destination through FCS as received,
+                        saturating at 2,047) for every frame; one of phy_err, runt, oversize,
+                        fcs_err (below); pause_rx for a good PAUSE
 ======================  =====================================================================
 
 Error handling:
@@ -194,7 +195,8 @@ idle etc. instead of /T/      frame ends at it (a frame cut short), flagged     
 FCS wrong                     delivered, flagged                                   fcs_err
 < 64 bytes                    delivered, flagged (4 bytes or less: not delivered)  runt
 > MAX_FRAME (1518)            cut at MAX_STORED (1514) bytes, eop with the flag,   oversize
-                              rest dropped up to /T/; FCS not checked
+                              rest dropped up to /T/ (or /S/) but counted in the
+                              octets; FCS not checked
 PAUSE                         consumed, never delivered; loads the timer if FCS    pause_rx
                               good and no other flag (64 to 1,518 bytes)
 ============================  ===================================================  ==========
@@ -227,8 +229,9 @@ low half at the pop, the high half when the sop beat leaves.
 
 Latency: a beat leaves 3 cycles after the word that follows it enters; the eop beat, its flags,
 events and the PAUSE pulse 4 cycles after the /T/ word enters (/S/ on lane 0; on lane 4 add one
-word or one quiet cycle). Back-to-back minimum frames with minimum IPG at one word per cycle,
-/S/ on either lane, are handled without loss.
+word or one quiet cycle); an oversize frame's eop 4 cycles after the word that passes
+MAX_FRAME, its event 4 cycles after its /T/ word. Back-to-back minimum frames with minimum IPG
+at one word per cycle, /S/ on either lane, are handled without loss.
 
 Checks
 ------
@@ -244,7 +247,8 @@ Bound checkers ``km_tx_mac_chk`` and ``km_rx_mac_chk`` (concurrent SVA):
   clear.
 - receive: sop and eop alternate, empty and flags only at eop, frame length bound, stamp queue
   never over- or underflows, one beat per cycle from the checker, every verdict reported, PAUSE
-  pulse beside its event, octets only with rx, lane shift only at 10G.
+  pulse beside its event, octets only with rx, an oversize frame's event once and before the next
+  frame's, octets past MAX_FRAME only with oversize or phy_err, lane shift only at 10G.
 
 Known limits
 ------------

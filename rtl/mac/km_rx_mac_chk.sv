@@ -1,5 +1,5 @@
 // Bound checker for km_rx_mac: output framing, flags at eop, stamp queue, one beat per cycle
-// from the checker, PAUSE pulse beside its event.
+// from the checker, PAUSE pulse beside its event, an oversize frame reported once it ends.
 module km_rx_mac_chk
   import km_pkg::*;
 (
@@ -17,6 +17,7 @@ module km_rx_mac_chk
     input logic         emit_norm_i,
     input logic         flush_i,
     input logic         fin_load_i,
+    input logic         report_i,             // the verdict in flush carries the frame's event
     input logic         shift_i,
     input km_rate_e     rate_i
 );
@@ -78,6 +79,29 @@ module km_rx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    !rxm_sta_evt_o.rx |-> rxm_sta_evt_o.rx_octets == '0);
 
+  // an oversize frame's eop leaves at the cut, its event once the frame ends on the line, before
+  // the next frame's
+  logic report_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) report_owed_q <= 1'b0;
+    else if (flush_i) report_owed_q <= !report_i;
+  end
+
+  a_cut_reported_once :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_i && !report_i |-> !report_owed_q);
+
+  // octets are the whole frame's: past MAX_FRAME only for an oversize frame (or a PHY error
+  // seen before its cut)
+  a_oversize_octets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rxm_sta_evt_o.oversize |-> rxm_sta_evt_o.rx_octets > km_len_t'(MAX_FRAME));
+
+  a_long_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rxm_sta_evt_o.rx && rxm_sta_evt_o.rx_octets > km_len_t'(MAX_FRAME)
+                   |-> rxm_sta_evt_o.oversize || rxm_sta_evt_o.phy_err);
+
   a_one_error :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {rxm_sta_evt_o.phy_err, rxm_sta_evt_o.runt, rxm_sta_evt_o.oversize, rxm_sta_evt_o.fcs_err}
@@ -110,6 +134,7 @@ bind km_rx_mac km_rx_mac_chk u_chk (
     .emit_norm_i        (emit_norm),
     .flush_i            (flush_q),
     .fin_load_i         (fin_load),
+    .report_i           (fin_q.report),
     .shift_i            (u_align.shift_q),
     .rate_i             (u_align.prev_rate_q)
 );
