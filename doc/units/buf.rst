@@ -189,7 +189,10 @@ queue (TT, or a disabled channel: released). A push over ``ref_limit[ch][class]`
 ring, or to a disabled channel, is released for that channel only. A disabled channel's RC/BE
 queues are popped and released; its TT rings are flushed (``tt_flush``) by the disable flush:
 128 cycles after the disable, so frames admitted before it are in their rings, one VL per
-cycle or so; a disable during a pass starts it again. A bank swap is handled by the settle.
+cycle or so; a disable during a pass starts it again. On the ring port it comes last (pop,
+push, settle, flush) and skips the VL a settle holds: a settle waits at most for a flush
+already issued, as for a pop or push, not for the sweep.
+A bank swap is handled by the settle.
 
 TT frames across a commit
 -------------------------

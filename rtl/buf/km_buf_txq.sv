@@ -172,6 +172,9 @@ module km_buf_txq
   assign ring_pop_req = ttpop_vld_i && !pop_hold_i;
   assign ring_issue = (ring_state_q == R_IDLE) && (rrel_cnt_q == '0) &&
       (ring_pop_req || ring_push_tt || flush_vld_i || stl_vld_i);
+  // The settle goes ahead of the disable flush: its VL is locked for pops and pushes on every
+  // channel until it ends, and SETTLE_MAX leaves no room for a sweep; the flush takes the
+  // cycles between a settle's probe and write.
   always_comb begin
     if (ring_pop_req) begin
       ring_op_sel = RO_POP;
@@ -179,12 +182,12 @@ module km_buf_txq
     end else if (ring_push_tt) begin
       ring_op_sel = RO_PUSH;
       ring_vl_sel = push_i.vl;
-    end else if (flush_vld_i) begin
-      ring_op_sel = RO_FLUSH;
-      ring_vl_sel = flush_vl_i;
-    end else begin
+    end else if (stl_vld_i) begin
       ring_op_sel = stl_i.probe ? RO_PROBE : RO_WRITE;
       ring_vl_sel = stl_i.vl;
+    end else begin
+      ring_op_sel = RO_FLUSH;
+      ring_vl_sel = flush_vl_i;
     end
   end
   assign ttpop_rdy_o = ring_issue && (ring_op_sel == RO_POP);
