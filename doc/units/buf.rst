@@ -194,6 +194,13 @@ push, settle, flush) and skips the VL a settle holds: a settle waits at most for
 already issued, as for a pop or push, not for the sweep.
 A bank swap is handled by the settle.
 
+A head the scheduler sees changes only by its command, so a command always pops the head it
+was decided on. ``qhead.vld`` is low while the channel has been disabled for a cycle or more,
+and from the cycle after an aborted RC/BE done until its requeue (or release); the disable
+flush and the requeue go only while their queue is hidden and no command is in flight
+(``cmd_vld`` low, command stage idle). A frame decided before a disable is sent; the flush
+takes the rest once that command has popped. After an enable the heads show a cycle later.
+
 TT frames across a commit
 -------------------------
 
@@ -356,7 +363,8 @@ BE host frame fails a check                      ``q_drop`` on each channel of i
 shaper drop (``shp_buf_rel_drop_i``)             KM_VC_TX_DROP for the VL, frame freed
 replica over the reference limit, ring full,     ``q_drop`` on that channel
 channel disabled at push; settle append refused
-RC/BE replica flushed from a disabled channel    ``q_drop`` on that channel
+RC/BE replica flushed from a disabled channel,   ``q_drop`` on that channel
+or aborted and released there (no requeue)
 TT ring entry flushed (settle, disable)          ``tt_flush`` on that channel
 RX reservation refused                           none here: km_ingress counts ``no_buffer``
 ===============================================  ============================================

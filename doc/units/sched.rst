@@ -33,7 +33,8 @@ km_sch_next_in next IN in the SM role, counted in front of the guards until its 
 km_sch_dur     line time of one frame at a rate: (8 + max(len, 60) + 4 + 12) x byte time
 km_sch_proj    guards, line_now and line_free, projected ends, fits, held head due / no-fit,
                PCF launch and wait
-km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks
+km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks, hold of
+               lower starts until an aborted frame is back at its queue's head
 km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle per clock
 km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
 km_sch_late    TT frames in flight with dispatch + bound, compared with the MAC's start of frame
@@ -125,6 +126,12 @@ So a held frame never holds an idle line long before its dispatch: until it is d
 stays open for lower frames that arrive (a PCF slot or a TT frame staged ``lead`` early waits
 in the held list, not in the PHY).
 
+A lower head is judged only once it (valid and length) has been unchanged for 6 cycles and
+in the decision cycle itself, longer than the length's path through dur, projection and fit;
+so a decision at t is made on the head shown from t − 6 to t, and each change the buffer makes
+beside a command (a head hidden, a new head) holds decisions on that queue for 6 cycles
+(asserted). The read command pops that head (``units/buf.rst``, Queues and commands).
+
 A lower frame fits when all of these hold:
 
 - ``proj_start + dur + pad <= guard``: the earliest RESERVE free-by time (held, pending or the
@@ -207,7 +214,12 @@ lower frame that would need an abort already at its start does not start (the cu
 above). A frame that fitted its RESERVE guard is never cut for it: ``rec_end`` comes from the
 projection of the start cycle, one cycle newer than the fit's, and may lie past the guard by
 what the projection moved in that cycle. ``line_free`` moves to ``line_now + tail``. The done
-with ``aborted`` marks its queue as restarting under the reservation rule.
+with ``aborted`` marks its queue as restarting under the reservation rule. From the abort no
+lower frame starts until the aborted frame is back at the head of its queue and judged
+stable (the buffer hides that head from the cycle after the done until the requeue), or the
+done comes without ``aborted``, or the channel stops: the frame behind it cannot pass it and
+no lower class goes ahead of it (asserted: the next frame of that queue is the aborted one).
+HOL drops are not held.
 
 Commit. While ``armed``, no lower frame starts whose projected end is after the start of
 communication cycle ``target_cc``, since the port rate may change there (the rate table is
@@ -362,7 +374,8 @@ was computed from, one cycle before the start), no lower frame
 past an armed commit boundary, no held frame pushed while a minimum frame still fits before it
 (on the projection its due and no-fit flags came from, two cycles before the push),
 the commit boundary never after the true one (by multiply, checker only), an abort only for a
-tracked frame at the MAC, once, one start per decision, output FIFO and credits of the shaper;
+tracked frame at the MAC, once, one start per decision, a lower start on a head unchanged for
+6 cycles, an aborted frame the next of its queue on the line, output FIFO and credits of the shaper;
 a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
 still ahead when it is pushed and stepped in the first cycle its time is reached, and the tc
 bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``; the next IN counted

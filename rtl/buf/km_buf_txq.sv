@@ -424,8 +424,20 @@ module km_buf_txq
       .cnt_o(lq_cnt)
   );
 
+  // A head the scheduler sees changes only by its command: the flush and a requeue go while
+  // the queue's head is hidden from it and no command is in flight, so a command always pops
+  // the head it was decided on.
+  logic               ch_en_q;
+  logic [NUM_TXQ-1:0] rq_hide;  // an aborted frame of the queue waits in the done FIFO
+  logic               cmd_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_en_q <= 1'b0;
+    else ch_en_q <= ch_en;
+  end
+
   for (genvar q = 0; q < NUM_TXQ; q++) begin : g_qhead
-    assign qhead_o[q].vld = lq_head_vld[q];
+    assign qhead_o[q].vld = lq_head_vld[q] && ch_en_q && !rq_hide[q];
     assign qhead_o[q].len = lq_head_info[q];
   end
 
@@ -439,6 +451,7 @@ module km_buf_txq
   logic       cmd_pop_empty;
 
   assign cmd_rdy_o = (cmd_state_q == CS_IDLE);
+  assign cmd_idle = (cmd_state_q == CS_IDLE) && !cmd_vld_i;
   assign cmd_pop_req = (cmd_state_q == CS_POP);
   assign cmd_pop_empty = cmd_pop_req && !lq_head_vld[src_q(
       cmd_q.src
@@ -463,6 +476,7 @@ module km_buf_txq
   logic                        done_any;
   logic                        done_requeue;
   logic                        done_front_gnt;
+  logic      [DFIFO_DEPTH-1:0] dfifo_live_q;
 
   assign dfifo_push = done_vld_i && (done_i.src != KM_SRC_PCF) &&
       (dfifo_cnt_q != (DFIFO_AW + 1)'(DFIFO_DEPTH));
@@ -478,13 +492,28 @@ module km_buf_txq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dfifo_wr_q  <= '0;
-      dfifo_rd_q  <= '0;
-      dfifo_cnt_q <= '0;
+      dfifo_wr_q   <= '0;
+      dfifo_rd_q   <= '0;
+      dfifo_cnt_q  <= '0;
+      dfifo_live_q <= '0;
     end else begin
       if (dfifo_push) dfifo_wr_q <= dfifo_wr_q + 1'b1;
       if (dfifo_pop) dfifo_rd_q <= dfifo_rd_q + 1'b1;
       dfifo_cnt_q <= dfifo_cnt_q + (DFIFO_AW + 1)'(dfifo_push) - (DFIFO_AW + 1)'(dfifo_pop);
+      for (int i = 0; i < DFIFO_DEPTH; i++) begin
+        if (dfifo_push && (dfifo_wr_q == DFIFO_AW'(i))) dfifo_live_q[i] <= 1'b1;
+        else if (dfifo_pop && (dfifo_rd_q == DFIFO_AW'(i))) dfifo_live_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  // from the cycle after an aborted RC/BE done until its requeue or release
+  always_comb begin
+    rq_hide = '0;
+    for (int i = 0; i < DFIFO_DEPTH; i++) begin
+      if (dfifo_live_q[i] && dfifo_q[i].aborted && (dfifo_q[i].src != KM_SRC_TT)) begin
+        rq_hide[src_q(dfifo_q[i].src)] = 1'b1;
+      end
     end
   end
 
@@ -520,7 +549,9 @@ module km_buf_txq
       if (lq_cnt[q] != '0) flush_qi = Q_W'(q);
     end
   end
-  assign flush_req = !ch_en && (|lq_head_vld) && !list_rel_q && !flush_wait_q && !lq_push_req;
+  // off for a cycle already: no decision was made on a head it pops
+  assign flush_req = !ch_en && !ch_en_q && cmd_idle && (|lq_head_vld) && !list_rel_q &&
+      !flush_wait_q && !lq_push_req;
 
   // list operations, one per cycle: command pop, requeue, push, flush pop
   always_comb begin
@@ -535,7 +566,7 @@ module km_buf_txq
     if (cmd_pop_req && !cmd_pop_empty) begin
       lq_vld = 1'b1;
       lq_qi  = src_q(cmd_q.src);
-    end else if (done_any && done_requeue) begin
+    end else if (done_any && done_requeue && cmd_idle) begin
       lq_vld = 1'b1;
       lq_op = LQ_PUSH_FRONT;
       lq_qi = src_q(done_cur.src);
@@ -681,6 +712,8 @@ module km_buf_txq
   end
 
   // ---------------------------------------------------------------- events
-  assign qdrop_cnt_o   = 4'(ring_qdrop) + 4'(lq_qdrop) + 4'(flush_wait_q && lq_pop_vld);
+  // an aborted RC/BE replica released instead of requeued: its channel is disabled
+  assign qdrop_cnt_o   = 4'(ring_qdrop) + 4'(lq_qdrop) + 4'(flush_wait_q && lq_pop_vld) +
+      4'(rsrc_gnt[RS_DONE] && done_cur.aborted && (done_cur.src != KM_SRC_TT));
   assign ttflush_cnt_o = ring_flush_n;
 endmodule

@@ -1,12 +1,14 @@
 // Preemption of km_tt_sched [T8]: tracks the last lower frame started and aborts it early enough
 // that its rest is streamed and discarded, /E/ /T/ and the IFG are out and the PREEMPT frame is
-// staged before dispatch; marks aborted queues as restarting under the reservation rule.
+// staged before dispatch; marks aborted queues as restarting under the reservation rule; holds
+// lower starts until an aborted frame is back at the head of its queue.
 module km_sch_preempt
   import km_pkg::*;
   import km_sch_pkg::*;
 (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     run_i,
     input  km_rate_e                 rate_i,
     input  tcmp_t                    line_now_i,
     input  guard_t                   guard_pre_i,     // earliest PREEMPT free-by time
@@ -21,10 +23,13 @@ module km_sch_preempt
     input  logic     [  LOWER_W-1:0] done_idx_i,
     input  km_cell_t                 done_head_i,
     input  logic                     done_aborted_i,
+    input  logic     [NUM_LOWER-1:0] head_vld_i,      // queue heads, and judged stable
+    input  logic     [NUM_LOWER-1:0] head_stable_i,
     output logic                     abort_go_o,      // the abort is decided this cycle
     output logic                     abort_o,         // to the MAC, one cycle later
     output tcmp_t                    line_tail_o,     // line free after an abort now
-    output logic     [NUM_LOWER-1:0] restart_o
+    output logic     [NUM_LOWER-1:0] restart_o,
+    output logic                     lower_hold_o     // no lower frame may start
 );
 
   localparam int TRIG_PIPE = 5;  // cycles from a frame start until its trigger is valid
@@ -189,9 +194,29 @@ module km_sch_preempt
     end
   end
 
-  assign abort_go_o  = abort_go;
-  assign abort_o     = abort_q;
-  assign line_tail_o = line_tail_q;
-  assign restart_o   = restart_q;
+  // The buffer puts an aborted frame back at the head of its queue after its done and hides
+  // that head meanwhile, from the cycle after the done. No lower frame starts from the abort
+  // until that head shows again and is stable, so the frame behind it cannot pass it and no
+  // lower class goes ahead of it; a done without abort or a stopped channel ends the wait.
+  logic               requeue_wait_q;
+  logic [LOWER_W-1:0] requeue_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requeue_wait_q <= 1'b0;
+      requeue_idx_q  <= '0;
+    end else if (rec_done && rec_aborted_q && done_aborted_i) begin
+      requeue_wait_q <= run_i;
+      requeue_idx_q  <= rec_idx_q;
+    end else if (!run_i || (head_vld_i[requeue_idx_q] && head_stable_i[requeue_idx_q])) begin
+      requeue_wait_q <= 1'b0;
+    end
+  end
+
+  assign lower_hold_o = (rec_vld_q && rec_aborted_q) || requeue_wait_q;
+  assign abort_go_o   = abort_go;
+  assign abort_o      = abort_q;
+  assign line_tail_o  = line_tail_q;
+  assign restart_o    = restart_q;
 
 endmodule

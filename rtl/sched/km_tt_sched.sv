@@ -87,6 +87,7 @@ module km_tt_sched
   logic               abort_go;  // preempt the lower frame on the line
   logic               done_lower;
   logic [LOWER_W-1:0] done_idx;
+  logic               lower_hold;  // an aborted frame is not yet back at its queue's head
 
   assign done_lower = txm_all_done_vld_i && txm_all_done_i.src >= KM_SRC_RC0 &&
                       txm_all_done_i.src <= KM_SRC_BE;
@@ -484,6 +485,11 @@ module km_tt_sched
   logic                 held_go;
   logic [NUM_LOWER-1:0] lower_ok;
   logic [NUM_LOWER-1:0] hol_drop_ok;
+  logic [NUM_LOWER-1:0] qhead_vld;
+
+  for (genvar c = 0; c < NUM_LOWER; c++) begin : g_qhead_vld
+    assign qhead_vld[c] = buf_sch_qhead_i[c].vld;
+  end
 
   assign held_ready = held_vld && !held_blocked && !ent_new && launch_room;
   // A held frame leaves only when due, so an idle line stays open for lower frames until
@@ -493,8 +499,8 @@ module km_tt_sched
 
   always_comb begin
     for (int c = 0; c < NUM_LOWER; c++) begin
-      lower_ok[c] = run_arb && buf_sch_qhead_i[c].vld && cand_stable[c] && fit[c] &&
-                    commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
+      lower_ok[c] = run_arb && !lower_hold && buf_sch_qhead_i[c].vld && cand_stable[c] &&
+                    fit[c] && commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
                     !(c == BE_IDX && txm_sch_paused_i);
       hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp[c];
     end
@@ -599,6 +605,7 @@ module km_tt_sched
   km_sch_preempt u_preempt (
       .clk           (clk),
       .rst_n         (rst_n),
+      .run_i         (run_arb),
       .rate_i        (rate),
       .line_now_i    (line_now),
       .guard_pre_i   (guard_pre),
@@ -613,10 +620,13 @@ module km_tt_sched
       .done_idx_i    (done_idx),
       .done_head_i   (txm_all_done_i.head),
       .done_aborted_i(txm_all_done_i.aborted),
+      .head_vld_i    (qhead_vld),
+      .head_stable_i (cand_stable),
       .abort_go_o    (abort_go),
       .abort_o       (sch_txm_abort_o),
       .line_tail_o   (line_tail),
-      .restart_o     (restart)
+      .restart_o     (restart),
+      .lower_hold_o  (lower_hold)
   );
 
   // ---------------------------------------------------------------- line free for the sync engine

@@ -52,7 +52,15 @@ module km_tt_sched_chk
     input logic                              held_bank,
     input logic       [          63:0]       held_tc,
     input tcmp_t                             launch_t,
-    input logic       [PCF_WAIT_W-1:0]       pcf_wait
+    input logic       [PCF_WAIT_W-1:0]       pcf_wait,
+    input km_qhead_t  [ NUM_LOWER-1:0]       qhead,
+    input logic                              run,
+    input logic                              done_lower,
+    input logic                              done_aborted,
+    input km_cell_t                          done_head,
+    input logic       [   LOWER_W-1:0]       done_idx,
+    input logic                              lower_sop,
+    input km_cell_t                          sop_head
 );
 
   localparam int CNT_W = 16;
@@ -353,6 +361,58 @@ module km_tt_sched_chk
   c_tt_rate_next :
   cover property (@(posedge clk) disable iff (!rst_n) tt_sop && sch_txm_meta_o.rate != rate);
 
+  // A lower start is judged on a head shown unchanged for SETTLE cycles and in the decision
+  // cycle: the buffer's hides and head changes never meet a decision made on an older head.
+  km_qhead_t [SETTLE-1:0][NUM_LOWER-1:0] qhead_hist_q;
+  logic                                  head_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) qhead_hist_q <= '0;
+    else qhead_hist_q <= {qhead_hist_q[SETTLE-2:0], qhead};
+  end
+
+  always_comb begin
+    head_kept = qhead[pick].vld;
+    for (int k = 0; k < SETTLE; k++) begin
+      if (qhead_hist_q[k][pick] != qhead[pick]) head_kept = 1'b0;
+    end
+  end
+
+  a_lower_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) go_lower |-> head_kept)
+  else $error("km_tt_sched: lower frame decided on a head shown for less than SETTLE cycles");
+
+  // An aborted frame is the next frame of its queue on the line, unless it is dropped (HOL)
+  // or the channel stops meanwhile.
+  logic     [NUM_LOWER-1:0] requeued_q;
+  km_cell_t [NUM_LOWER-1:0] requeued_head_q;
+  logic     [  LOWER_W-1:0] start_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requeued_q      <= '0;
+      requeued_head_q <= '0;
+      start_idx_q     <= '0;
+    end else begin
+      if (go_lower) start_idx_q <= pick;
+      for (int c = 0; c < NUM_LOWER; c++) begin
+        if (!run || (go_drop && (pick == LOWER_W'(c))) ||
+            (lower_sop && (start_idx_q == LOWER_W'(c)))) begin
+          requeued_q[c] <= 1'b0;
+        end
+        if (done_lower && done_aborted && (done_idx == LOWER_W'(c)) && run) begin
+          requeued_q[c] <= 1'b1;
+          requeued_head_q[c] <= done_head;
+        end
+      end
+    end
+  end
+
+  a_requeued_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lower_sop && requeued_q[start_idx_q] |-> sop_head == requeued_head_q[start_idx_q])
+  else $error("km_tt_sched: a lower frame went ahead of the aborted frame of its queue");
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_txm_abort_o);
   c_drop :
@@ -406,5 +466,13 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .held_bank          (held.bank),
     .held_tc            (held.pcf.tc),
     .launch_t           (launch_t),
-    .pcf_wait           (pcf_wait)
+    .pcf_wait           (pcf_wait),
+    .qhead              (buf_sch_qhead_i),
+    .run                (run_arb),
+    .done_lower         (done_lower),
+    .done_aborted       (txm_all_done_i.aborted),
+    .done_head          (txm_all_done_i.head),
+    .done_idx           (done_idx),
+    .lower_sop          (lower_sop),
+    .sop_head           (buf_sch_meta_i.head)
 );
