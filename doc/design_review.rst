@@ -758,3 +758,48 @@ No fault reachable from legal input was found.
        channels), JIT ack 4 × NUM_CH + 1 (the RTL gives + 2).
      - Corrected in ``units/host.rst``, ``rx.rst``, ``ram.rst`` and ``spec.rst``.
      - fixed
+
+Channel disable at a lower decision
+-----------------------------------
+
+Plan: a head the scheduler sees changes only by its command; the disable flush and the requeue
+of an aborted frame go while their queue is hidden and no command is in flight (``units/buf.rst``,
+Queues and commands). Reviewed before it was built by two reviewers with the requirements and
+the plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 4 40 35 16
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - D1
+     - C
+     - PREEMPT entry missing after an abort (guard falls back to a RESERVE): a lower decision
+       between the aborted stream's end and its done takes the next head X of the queue, the
+       aborted frame Y follows it; the receiver drops Y on its sequence number.
+     - km_sch_preempt holds every lower start from the abort until Y's queue head shows again
+       and is stable (hidden from the cycle after the done), the done comes without abort, or
+       the channel stops.
+     - a_requeued_first in every run with aborts (unit_tt_sched, tb_tx_modes,
+       tb_tx_resv_mix_10g, tb_tx_resv_mix_1g); no directed test of the missed entry
+   * - D2
+     - M
+     - While Y's queue is hidden a lower class (BE) is decided ahead of it.
+     - The D1 hold covers every lower class until Y's head is stable.
+     - as D1
+   * - D3
+     - M
+     - The plan did not show that the scheduler decides on the head shown in the decision cycle
+       and not on a pipelined copy (a stale length after a hide or requeue).
+     - Holds as built: a head is judged only after 6 cycles unchanged and in the decision cycle
+       (km_sch_proj ``stable_o``); stated in ``units/sched.rst``.
+     - a_lower_head_stable, a_cmd_head; tb_chen_lower
+   * - D4
+     - m
+     - Hide start after an aborted done: one cycle late if registered again.
+     - Not registered again: the hide is the OR over the done FIFO's live entries, from d+1.
+     - a_abort_hides

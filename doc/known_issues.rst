@@ -229,6 +229,12 @@ Timing
 Weaknesses
 ----------
 
+* Abort and requeue: no directed test runs the case review found (a PREEMPT entry missing after
+  its abort, a lower decision before the aborted frame's done). The scheduler's hold and the
+  buffer's hide are asserted in every run with aborts (a_requeued_first, a_abort_hides,
+  a_lower_head_stable in unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g). The hold
+  rests on the buffer hiding the queue from the cycle after the done, across two units; a
+  tracked aborted frame whose done never came would hold that channel's lower frames.
 * File length: km_top.sv (635, with the shared VL table), km_buf_txq.sv (611) and km_buf_mgr.sv
   (610) have more lines that are neither blank nor comment (ports and instances included) than
   the house limit of about 600 lines of logic. Not split yet. km_host_commit.sv is split (518
