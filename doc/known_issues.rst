@@ -235,10 +235,10 @@ Weaknesses
   a_lower_head_stable in unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g). The hold
   rests on the buffer hiding the queue from the cycle after the done, across two units; a
   tracked aborted frame whose done never came would hold that channel's lower frames.
-* File length: km_top.sv (635, with the shared VL table), km_buf_txq.sv (611) and km_buf_mgr.sv
-  (610) have more lines that are neither blank nor comment (ports and instances included) than
-  the house limit of about 600 lines of logic. Not split yet. km_host_commit.sv is split (518
-  and 242 in km_host_commit_seq.sv).
+* File length: km_top.sv (635, with the shared VL table) and km_buf_mgr.sv (610) have more lines
+  that are neither blank nor comment (ports and instances included) than the house limit of
+  about 600 lines of logic. Not split yet. km_host_commit.sv is split (518 and 242 in
+  km_host_commit_seq.sv), km_buf_txq.sv too (598, its done FIFO in km_buf_txdone.sv).
 * unit_tt_sched seeds 18, 42, 58 (a PCF launched up to 26 ns before its earliest projected
   launch at 1 Gbit/s) and 32 (the scheduler idle 200 ns with a fitting head at 100 Mbit/s)
   failed on the projection overwriting ``line_free`` with ``line_now``; fixed in km_sch_proj

@@ -36,6 +36,7 @@ km_buf_txw     host TX writer, one per class: reservation, checks, pad and SN, b
 km_buf_rxw     RX writer per channel: reservation with head cell, beats, fin
 km_buf_dist    pushes admitted TT/BE frames and shaper releases to every channel of the mask
 km_buf_txq     per channel: TT ring RAM, RC0..RC3 and BE linked queues, commands, done, limits
+km_buf_txdone  txq's done FIFO; hides a queue whose aborted frame waits for its requeue
 km_buf_lq      linked queues over one queue-link RAM (used by txq and rxq)
 km_buf_rdeng   frame reader: link walk, word buffer, beats (used by rd and rxq)
 km_buf_rd      per-channel TX reader: descriptor read, metadata beside sop

@@ -11,6 +11,7 @@ rtl/buf/km_buf_rxw.sv
 rtl/buf/km_buf_rdeng.sv
 rtl/buf/km_buf_rd.sv
 rtl/buf/km_buf_lq.sv
+rtl/buf/km_buf_txdone.sv
 rtl/buf/km_buf_txq.sv
 rtl/buf/km_buf_dist.sv
 rtl/buf/km_buf_rxq.sv

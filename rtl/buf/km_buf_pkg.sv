@@ -123,6 +123,14 @@ package km_buf_pkg;
     logic     hold;
   } km_rd_job_t;
 
+  // transmit done as km_buf_txq keeps it
+  typedef struct packed {
+    logic     aborted;
+    km_src_e  src;
+    km_cell_t head;
+    km_len_t  len;
+  } km_done_ent_t;
+
   // linked-queue operations
   typedef enum logic [1:0] {
     LQ_PUSH       = 2'd0,

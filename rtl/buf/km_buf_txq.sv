@@ -65,16 +65,7 @@ module km_buf_txq
   localparam int CLS_BE = 2;
   localparam int NUM_CLS = 3;
   localparam int Q_W = $clog2(NUM_TXQ);
-  localparam int DFIFO_DEPTH = 4;
-  localparam int DFIFO_AW = $clog2(DFIFO_DEPTH);
   localparam int NUM_RSRC = 4;  // release sources: ring, command, done, list
-
-  typedef struct packed {
-    logic     aborted;
-    km_src_e  src;
-    km_cell_t head;
-    km_len_t  len;
-  } done_ent_t;
 
   typedef enum logic [1:0] {
     R_INIT,
@@ -466,65 +457,33 @@ module km_buf_txq
   assign rsrc_head[RS_CMD] = cmd_head_q;
 
   // ---------------------------------------------------------------- done FIFO
-  done_ent_t [DFIFO_DEPTH-1:0] dfifo_q;
-  logic      [   DFIFO_AW-1:0] dfifo_wr_q;
-  logic      [   DFIFO_AW-1:0] dfifo_rd_q;
-  logic      [     DFIFO_AW:0] dfifo_cnt_q;
-  logic                        dfifo_push;
-  logic                        dfifo_pop;
-  done_ent_t                   done_cur;
-  logic                        done_any;
-  logic                        done_requeue;
-  logic                        done_front_gnt;
-  logic      [DFIFO_DEPTH-1:0] dfifo_live_q;
+  logic         dfifo_push;
+  logic         dfifo_pop;
+  logic         dfifo_full;
+  km_done_ent_t done_cur;
+  logic         done_any;
+  logic         done_requeue;
+  logic         done_front_gnt;
 
-  assign dfifo_push = done_vld_i && (done_i.src != KM_SRC_PCF) &&
-      (dfifo_cnt_q != (DFIFO_AW + 1)'(DFIFO_DEPTH));
-  assign done_ovf_o = done_vld_i && (done_i.src != KM_SRC_PCF) &&
-      (dfifo_cnt_q == (DFIFO_AW + 1)'(DFIFO_DEPTH));
-  assign done_cur = dfifo_q[dfifo_rd_q];
-  assign done_any = (dfifo_cnt_q != '0);
+  assign dfifo_push = done_vld_i && (done_i.src != KM_SRC_PCF) && !dfifo_full;
+  assign done_ovf_o = done_vld_i && (done_i.src != KM_SRC_PCF) && dfifo_full;
   // an aborted RC or BE replica keeps its reference and goes back to the head of its queue
   assign done_requeue = done_cur.aborted && ch_en && (done_cur.src != KM_SRC_TT);
   assign rsrc_vld[RS_DONE] = done_any && !done_requeue;
   assign rsrc_head[RS_DONE] = done_cur.head;
   assign dfifo_pop = done_front_gnt || rsrc_gnt[RS_DONE];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dfifo_wr_q   <= '0;
-      dfifo_rd_q   <= '0;
-      dfifo_cnt_q  <= '0;
-      dfifo_live_q <= '0;
-    end else begin
-      if (dfifo_push) dfifo_wr_q <= dfifo_wr_q + 1'b1;
-      if (dfifo_pop) dfifo_rd_q <= dfifo_rd_q + 1'b1;
-      dfifo_cnt_q <= dfifo_cnt_q + (DFIFO_AW + 1)'(dfifo_push) - (DFIFO_AW + 1)'(dfifo_pop);
-      for (int i = 0; i < DFIFO_DEPTH; i++) begin
-        if (dfifo_push && (dfifo_wr_q == DFIFO_AW'(i))) dfifo_live_q[i] <= 1'b1;
-        else if (dfifo_pop && (dfifo_rd_q == DFIFO_AW'(i))) dfifo_live_q[i] <= 1'b0;
-      end
-    end
-  end
-
-  // from the cycle after an aborted RC/BE done until its requeue or release
-  always_comb begin
-    rq_hide = '0;
-    for (int i = 0; i < DFIFO_DEPTH; i++) begin
-      if (dfifo_live_q[i] && dfifo_q[i].aborted && (dfifo_q[i].src != KM_SRC_TT)) begin
-        rq_hide[src_q(dfifo_q[i].src)] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dfifo_push) begin
-      dfifo_q[dfifo_wr_q].aborted <= done_i.aborted;
-      dfifo_q[dfifo_wr_q].src <= done_i.src;
-      dfifo_q[dfifo_wr_q].head <= done_i.head;
-      dfifo_q[dfifo_wr_q].len <= done_i.len;
-    end
-  end
+  km_buf_txdone u_done (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .push_i(dfifo_push),
+      .done_i(done_i),
+      .pop_i (dfifo_pop),
+      .any_o (done_any),
+      .full_o(dfifo_full),
+      .cur_o (done_cur),
+      .hide_o(rq_hide)
+  );
 
   // ---------------------------------------------------------------- list pushes, flush, q_drop
   logic               lq_push_req;
