@@ -36,6 +36,7 @@ km_buf_txw     host TX writer, one per class: reservation, checks, pad and SN, b
 km_buf_rxw     RX writer per channel: reservation with head cell, beats, fin
 km_buf_dist    pushes admitted TT/BE frames and shaper releases to every channel of the mask
 km_buf_txq     per channel: TT ring RAM, RC0..RC3 and BE linked queues, commands, done, limits
+km_buf_txdone  txq's done FIFO; hides a queue whose aborted frame waits for its requeue
 km_buf_lq      linked queues over one queue-link RAM (used by txq and rxq)
 km_buf_rdeng   frame reader: link walk, word buffer, beats (used by rd and rxq)
 km_buf_rd      per-channel TX reader: descriptor read, metadata beside sop
@@ -192,10 +193,19 @@ queue (TT, or a disabled channel: released). A push over ``ref_limit[ch][class]`
 ring, or to a disabled channel, is released for that channel only. A disabled channel's RC/BE
 queues are popped and released; its TT rings are flushed (``tt_flush``) by the disable flush:
 128 cycles after the disable, so frames admitted before it are in their rings, one VL per
-cycle or so; a disable during a pass starts it again. The disable's ``q_drop`` and ``tt_flush``
-counts are complete 0.1 to 12.6 µs after the CH_EN write (bench) and within 14.9 µs (flight),
-about 7.4 µs with a 1G frame on the line (measured); an RC frame still in the shaper counts
-``q_drop`` when it is released. A bank swap is handled by the settle.
+cycle or so; a disable during a pass starts it again. On the ring port it comes last (pop,
+push, settle, flush) and skips the VL a settle holds: a settle waits at most for a flush
+already issued, as for a pop or push, not for the sweep. The disable's ``q_drop`` and
+``tt_flush`` counts are complete 0.1 to 12.6 µs after the CH_EN write (bench) and within
+14.9 µs (flight), about 7.4 µs with a 1G frame on the line (measured); an RC frame still in the
+shaper counts ``q_drop`` when it is released. A bank swap is handled by the settle.
+
+A head the scheduler sees changes only by its command, so a command always pops the head it
+was decided on. ``qhead.vld`` is low while the channel has been disabled for a cycle or more,
+and from the cycle after an aborted RC/BE done until its requeue (or release); the disable
+flush and the requeue go only while their queue is hidden and no command is in flight
+(``cmd_vld`` low, command stage idle). A frame decided before a disable is sent; the flush
+takes the rest once that command has popped. After an enable the heads show a cycle later.
 
 TT frames across a commit
 -------------------------
@@ -360,7 +370,8 @@ shaper drop (``shp_buf_rel_drop_i``)             KM_VC_TX_DROP for the VL, frame
 replica over the reference limit, ring full,     ``q_drop`` on that channel
 channel disabled since the decision; settle
 append refused
-RC/BE replica flushed from a disabled channel    ``q_drop`` on that channel
+RC/BE replica flushed from a disabled channel,   ``q_drop`` on that channel
+or aborted and released there (no requeue)
 TT ring entry flushed (settle, disable)          ``tt_flush`` on that channel
 RX reservation refused                           none here: km_ingress counts ``no_buffer``
 ===============================================  ============================================
