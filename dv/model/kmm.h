@@ -14,6 +14,7 @@ extern "C" {  // Verilator builds the C sources with the C++ compiler
 #define KMM_MAX_VL 1024
 #define KMM_MAX_SCHED 256
 #define KMM_MAX_FRAME 1518         /* destination through FCS */
+#define KMM_FRAME_BUF 2064         /* longest frame a case sends: past the 11-bit length field */
 #define KMM_MIN_FRAME 64
 #define KMM_VL_PAD 59              /* TT/RC frames padded to this before the SN */
 #define KMM_TT_RING 2
@@ -67,7 +68,7 @@ extern const char *const kmm_vc_name[KMM_NUM_VC];
 
 typedef struct {
   int len;                          /* bytes: destination through FCS, or through SN on the host side */
-  uint8_t b[KMM_MAX_FRAME + 16];
+  uint8_t b[KMM_FRAME_BUF];
 } kmm_frame_t;
 
 typedef struct {
@@ -225,7 +226,7 @@ typedef struct {
   /* counters */
   uint64_t pc[KMM_MAX_CH][KMM_NUM_PC];
   uint64_t vc[KMM_MAX_VL][KMM_NUM_VC];
-  uint64_t rx_octets_slack[KMM_MAX_CH];  /* oversize bytes a MAC may stop counting */
+  uint64_t rx_octets_slack[KMM_MAX_CH];  /* bytes of frames cut by a stopped receive clock */
   uint64_t rx_verdicts[KMM_NUM_RX];
   uint64_t tx_verdicts[KMM_NUM_TX];
   int verbose;

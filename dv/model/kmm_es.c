@@ -716,8 +716,7 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
     return KMM_RX_RUNT;
   }
   if (f->len > KMM_MAX_FRAME) {
-    pc[KMM_PC_OVERSIZE]++;
-    es->rx_octets_slack[ch] += (uint64_t)(f->len - KMM_MAX_FRAME - 1);
+    pc[KMM_PC_OVERSIZE]++;  // its octets count in full, as received
     return KMM_RX_OVERSIZE;
   }
   if (!kmm_fcs_ok(f)) {

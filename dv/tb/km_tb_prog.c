@@ -255,7 +255,7 @@ void tb_wb_read_done(const tb_wb_tag_t *t, uint32_t data, int err) {
     if (k >= 100) {
       uint64_t got = ((uint64_t)data << 32 | octet_lo[ch][k - 100]) + tb.poll.cleared_pc[ch][k - 100];
       uint64_t want = tb.es.pc[ch][k - 100];
-      // the MAC may stop counting an oversize frame's octets past the maximum frame
+      // a frame cut by a stopped receive clock counts the bytes the MAC got
       uint64_t slack = k - 100 == KMM_PC_RX_OCTETS ? tb.es.rx_octets_slack[ch] : 0;
       if (got > want + tb_phy_ctr_slack(ch, k - 100) || got + slack < want)
         tb_error("port %d counter %s = %llu, model %llu", ch, kmm_pc_name[k - 100],

@@ -1,11 +1,15 @@
-// km_rx_mac against the receive error table of units/mac.rst: fragments of 1 to 12 bytes, runts
-// and good and bad frames at 10 Gbit/s with /S/ on lane 0, FCS from zlib.
+// km_rx_mac against the receive error table of units/mac.rst: fragments of 1 to 12 bytes, runts,
+// oversize frames up to the length field's longest and good and bad frames at 10 Gbit/s with /S/
+// on lane 0, FCS from zlib.
 module tb_rx_mac;
   import km_pkg::*;
 
   localparam int MAX_LEN = 2048;
   localparam int FCS_BYTES = 4;
   localparam int MIN_FRAME = 64;
+  localparam int MAX_FRAME = 1518;
+  localparam int MAX_STORED = MAX_FRAME - FCS_BYTES;  // an oversize frame is cut here
+  localparam int LEN_FIELD_MAX = 2047;  // the event's 11-bit octet count
   localparam int GAP_WORDS = 3;
   localparam int DRAIN_CYCLES = 40;
   import "DPI-C" function int unsigned ref_crc32(
@@ -46,12 +50,14 @@ module tb_rx_mac;
       .rxm_sta_evt_o      (evt)
   );
 
-  // expected per frame, from the table: every frame counts rx and its octets; a frame under 64
-  // bytes is a runt (FCS not checked) and is delivered flagged unless it has 4 bytes or fewer
+  // expected per frame, from the table: every frame counts rx and its octets as received; a
+  // frame under 64 bytes is a runt (FCS not checked) and is delivered flagged unless it has 4
+  // bytes or fewer; one over 1,518 is oversize, delivered cut to 1,514 bytes (FCS not checked)
   typedef struct {
     int len;
     bit deliver;
     bit runt;
+    bit oversize;
     bit fcs_err;
     byte unsigned bytes[$];
   } expect_t;
@@ -94,9 +100,11 @@ module tb_rx_mac;
     end
     e.len = len;
     e.runt = len < MIN_FRAME;
+    e.oversize = len > MAX_FRAME;
     e.deliver = len > FCS_BYTES;
-    e.fcs_err = !e.runt && bad_fcs;
-    for (int i = 0; i < len - FCS_BYTES; i++) e.bytes.push_back(on_line[i]);
+    e.fcs_err = !e.runt && !e.oversize && bad_fcs;
+    for (int i = 0; i < (e.oversize ? MAX_STORED : len - FCS_BYTES); i++)
+      e.bytes.push_back(on_line[i]);
     exp_evt.push_back(e);
     if (e.deliver) exp_out.push_back(e);
     frames++;
@@ -130,11 +138,11 @@ module tb_rx_mac;
         expect_t e;
         e = exp_evt.pop_front();
         if (32'(evt.rx_octets) != 32'(e.len) || evt.runt != e.runt || evt.fcs_err != e.fcs_err ||
-            evt.phy_err || evt.oversize) begin
+            evt.phy_err || evt.oversize != e.oversize) begin
           $display(
-              "ERROR: frame of %0d bytes: event octets %0d runt %0b fcs_err %0b phy_err %0b oversize %0b, expected octets %0d runt %0b fcs_err %0b",
+              "ERROR: frame of %0d bytes: event octets %0d runt %0b fcs_err %0b phy_err %0b oversize %0b, expected octets %0d runt %0b fcs_err %0b oversize %0b",
               e.len, evt.rx_octets, evt.runt, evt.fcs_err, evt.phy_err, evt.oversize, e.len,
-              e.runt, e.fcs_err);
+              e.runt, e.fcs_err, e.oversize);
           errors++;
         end
       end
@@ -158,11 +166,13 @@ module tb_rx_mac;
           delivered++;
           // a runt's beat flag for the FCS is not judged: the table fixes the counted error only,
           // and the ingress drops a frame on any flag
-          if (got_bytes != e.bytes || ing.runt != e.runt || (!e.runt && ing.fcs_err != e.fcs_err) ||
-              ing.phy_err || ing.oversize) begin
+          if (got_bytes != e.bytes || ing.runt != e.runt ||
+              (!e.runt && !e.oversize && ing.fcs_err != e.fcs_err) || ing.phy_err ||
+              ing.oversize != e.oversize) begin
             $display(
-                "ERROR: frame of %0d bytes: delivered %0d bytes (runt %0b fcs_err %0b), expected %0d bytes (runt %0b fcs_err %0b)",
-                e.len, got_bytes.size(), ing.runt, ing.fcs_err, e.bytes.size(), e.runt, e.fcs_err);
+                "ERROR: frame of %0d bytes: delivered %0d bytes (runt %0b fcs_err %0b oversize %0b), expected %0d bytes (runt %0b fcs_err %0b oversize %0b)",
+                e.len, got_bytes.size(), ing.runt, ing.fcs_err, ing.oversize, e.bytes.size(),
+                e.runt, e.fcs_err, e.oversize);
             errors++;
           end
         end
@@ -194,6 +204,17 @@ module tb_rx_mac;
     send_frame(64, 1'b1);
     send_frame(65, 1'b0);
     send_frame(100, 1'b1);
+    send_frame(1518, 1'b0);
+    // oversize: every end lane past the cut, then up to the length field's longest, each
+    // followed by a good frame; a bad FCS on some, as it is not checked
+    for (int len = MAX_FRAME + 1; len <= MAX_FRAME + 16; len++) begin
+      send_frame(len, 1'(len % 3 == 0));
+      send_frame(64, 1'b0);
+    end
+    for (int len = 1600; len <= 2000; len += 37) send_frame(len, 1'b0);
+    send_frame(2000, 1'b0);
+    send_frame(LEN_FIELD_MAX - 1, 1'b0);
+    send_frame(LEN_FIELD_MAX, 1'b1);
     send_frame(1518, 1'b0);
     idle_words(DRAIN_CYCLES);
     if (exp_evt.size() != 0 || exp_out.size() != 0) begin
