@@ -58,6 +58,7 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_BANK 16
 #define TB_MAX_COMMIT 128
 #define TB_MAX_PCF 64
+#define TB_TRANS_POLL 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
        TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN, TB_COMMIT_CODE,
@@ -85,6 +86,10 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
   int bad_next;                     /* the image's RESERVE free-by word of err_ch is off */
   int bad_entry, bad_ns;            /* by bad_ns ns, at entry bad_entry */
+  double trans_next;                /* trans_poll: next read, DUT ns */
+  int trans_set_n, trans_clear_n;   /* reads inside TRANSITION, and after it */
+  int trans_late;                   /* reads after it that showed TRANSITION set */
+  double trans_last_set, trans_first_clear;  /* latest push read set, earliest answer clear */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -102,6 +107,9 @@ typedef struct {
   int swaps, swaps_nosync, swap_nosync_min;  /* bank swaps seen; opt swap_nosync */
   tb_commit_t commit[TB_MAX_COMMIT];
   uint32_t commit_lead, transition;
+  uint32_t trans_poll;              /* opt trans_poll <ns>: COMMIT_STATUS read this often */
+  double trans_poll_push[TB_TRANS_POLL];  /* push time of each poll read in flight, by slot */
+  int trans_poll_slot;
   int perm_log_check, npcf;
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];

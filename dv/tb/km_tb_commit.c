@@ -11,6 +11,8 @@
 #define TB_TRANSITION_RESET 10000u  /* TRANSITION reset value, ns */
 #define TB_FAIL_CHECK_NS 20000.0    /* a refused commit is judged this long after COMMIT */
 #define TB_DONE_CHECK_NS 1000.0     /* DONE is read this long after TRANSITION ends */
+#define TB_TRANS_TOL_NS 8.0         /* TRANSITION's end compare and status register, 4 cycles */
+#define TB_TRANS_READ 10            /* tag b of a trans_poll read: this plus its slot */
 
 /* DONE follows TRANSITION and the post-swap settle pass, at most 128 + SETTLE_MAX cycles a VL
    (SETTLE_MAX = 17 + NUM_CH, units/buf.rst) */
@@ -174,6 +176,64 @@ void tb_commit_reset(uint64_t shift) {
   bank_img[0] = bank_img[1] = NULL;
 }
 
+/* opt trans_poll: COMMIT_STATUS read every trans_poll ns from before the target cycle's start
+ * to the DONE read. A read is sampled between its push and its answer, so one pushed after
+ * cc_start + TRANSITION must show TRANSITION clear, one answered inside it set. */
+static void trans_poll_read(int idx) {
+  tb_commit_state_t *cm = &tb.cm;
+  tb_commit_t *m = &cm->commit[idx];
+  double start = (double)kmm_cc_start(&tb.es, m->target);
+  if (tb.now_dut < start - 2.0 * cm->trans_poll || tb.now_dut < m->trans_next) return;
+  m->trans_next = tb.now_dut + cm->trans_poll;
+  int slot = cm->trans_poll_slot;
+  cm->trans_poll_slot = (slot + 1) % TB_TRANS_POLL;
+  cm->trans_poll_push[slot] = tb.now_dut;
+  tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, idx, TB_TRANS_READ + slot);
+}
+
+static void trans_poll_done(int idx, int slot, uint32_t data) {
+  tb_commit_t *m = &tb.cm.commit[idx];
+  double start = (double)kmm_cc_start(&tb.es, m->target);
+  double end = start + (double)tb.es.transition;
+  double pushed = tb.cm.trans_poll_push[slot], answered = tb.now_dut;
+  int set = (data & KM_COMMIT_STATUS_TRANSITION) != 0;
+  if (pushed > end + TB_TRANS_TOL_NS) {
+    m->trans_clear_n++;
+    if (set && m->trans_late++ == 0)  // once per commit: its later reads say the same
+      tb_error("commit %d: COMMIT_STATUS.TRANSITION still set in a read issued %.0f ns after "
+               "the target cycle start, TRANSITION %u ns (0x%08x)", idx, pushed - start,
+               tb.es.transition, data);
+  }
+  if (!set && answered > start && (m->trans_first_clear == 0.0 || answered < m->trans_first_clear))
+    m->trans_first_clear = answered;
+  if (pushed >= start + TB_TRANS_TOL_NS && answered <= end - TB_TRANS_TOL_NS) {
+    m->trans_set_n++;
+    if (!set)
+      tb_error("commit %d: COMMIT_STATUS.TRANSITION clear in a read answered %.0f ns after the "
+               "target cycle start, inside TRANSITION (%u ns)", idx, answered - start,
+               tb.es.transition);
+  }
+  if (set && pushed > m->trans_last_set) m->trans_last_set = pushed;
+}
+
+static void trans_poll_final(void) {
+  tb_commit_state_t *cm = &tb.cm;
+  for (int i = 0; i < cm->ncommit; i++) {
+    const tb_commit_t *m = &cm->commit[i];
+    if (m->kind != TB_COMMIT_OK || !m->issued) continue;
+    double start = (double)kmm_cc_start(&tb.es, m->target);
+    if (m->trans_set_n == 0 || m->trans_clear_n == 0) {
+      tb_error("commit %d: %d COMMIT_STATUS reads inside TRANSITION and %d after it, one of "
+               "each needed", i, m->trans_set_n, m->trans_clear_n);
+      continue;
+    }
+    printf("MEASURED run_%s commit%d_transition_end = %.0f..%.0f ns (target %u ns) after the "
+           "target cycle start: last read set, first read clear\n", tb.test, i,
+           m->trans_last_set - start,
+           m->trans_first_clear > 0.0 ? m->trans_first_clear - start : -1.0, tb.es.transition);
+  }
+}
+
 void tb_commit_poll(void) {
   tb_commit_state_t *cm = &tb.cm;
   if (!cm->ncommit || tb.phase < TB_P_RUN || !tb.es.cc_known) return;
@@ -225,6 +285,8 @@ void tb_commit_poll(void) {
       m->arm_checked = 1;
       tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 1);
     }
+    if (cm->trans_poll && m->kind == TB_COMMIT_OK && m->issued && !m->checked)
+      trans_poll_read(i);
     if (m->issued && !m->checked && tb.now_dut >= m->check_at) {
       m->checked = 1;
       tb_wb_read(KM_COMMIT_STATUS, TB_RD_COMMIT, i, 0);
@@ -254,6 +316,10 @@ void tb_commit_read_done(const tb_wb_tag_t *t, uint32_t data) {
       tb_error("commit %d: RATE_ACTIVE 0x%x, expected 0x%x", t->a, data & mask, m->exp_rate);
       cm->commit[t->a].status_bad = 1;
     }
+    return;
+  }
+  if (t->b >= TB_TRANS_READ) {
+    trans_poll_done(t->a, t->b - TB_TRANS_READ, data);
     return;
   }
   uint32_t code = (data & KM_COMMIT_STATUS_CODE_MASK) >> KM_COMMIT_STATUS_CODE_SHIFT;
@@ -379,6 +445,7 @@ static int cmp_perm(const void *a, const void *b) {
 void tb_commit_final(void) {
   tb_commit_state_t *cm = &tb.cm;
   tb_cmtload_final();
+  if (cm->trans_poll) trans_poll_final();
   for (int i = 0; i < cm->ncommit; i++)
     if (!cm->commit[i].checked) tb_error("commit %d was never checked (run too short)", i);
   if (cm->swaps_nosync < cm->swap_nosync_min)

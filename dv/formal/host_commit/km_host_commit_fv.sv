@@ -22,7 +22,8 @@ module km_host_commit_fv
     input logic                           swap_q,
     input logic                           recheck_q,
     input logic              [TCMP_W-1:0] trans_end_q,
-    input logic                           trans_over_q
+    input logic                           trans_over_q,
+    input logic                           trans_state   // sequencer between swap and release
 );
 
   localparam int AGE_W = 2;
@@ -41,10 +42,15 @@ module km_host_commit_fv
   logic              done_q;
   logic              settle_q;  // settle_busy_i in the previous cycle
   logic              checking_q;
-  logic              end_ok_q;  // in the previous cycle: transition long enough, time over, settled
   tcmp_t             exp_end_q;  // cc_start of the target cycle + TRANSITION, taken at the hit
   logic              over_q;  // local time reached exp_end_q in the previous cycle
-  logic  [AGE_W-1:0] age_q;  // cycles in transition, saturating
+  logic              post;  // from a commit swap to the release of the retired bank
+  logic              post_q;
+  logic  [AGE_W-1:0] age_q;  // cycles since the swap, saturating
+  logic              time_over;  // TRANSITION over: cc_start + TRANSITION passed
+  logic              release_now;  // TRANSITION over, no settle pass, no old-bank entry held
+  logic              release_q;
+  logic              time_over_q;
   logic              trans_fell;
   logic              jump;  // cc_num not the previous one + 1, or a new cycle origin
   logic              cc_valid_q;
@@ -56,6 +62,11 @@ module km_host_commit_fv
   assign hit = bank_o.armed && time_i.cc_pulse && (time_i.cc_num == bank_o.target_cc) &&
       (time_i.sync_ok || status_o.frozen);
   assign direct = bank_we_i && (bank_wdata_i != bank_o.active);
+  // the host spec: transition from the swap until cc_start + TRANSITION (end compare registered,
+  // valid from the third cycle); DONE once TRANSITION is over and nothing holds the old bank
+  assign post = (bank_o.swap && hit_q) || post_q;
+  assign time_over = post && (age_q == AGE_SET) && over_q;
+  assign release_now = time_over && !settle_busy_i && !old_busy_i;
   assign trans_fell = trans_q && !bank_o.transition;
   assign jump = time_i.cc_valid && (!cc_valid_q || ((time_i.cc_num != cc_num_q) &&
       (time_i.cc_num != cc_num_q + 32'd1)));
@@ -72,7 +83,9 @@ module km_host_commit_fv
       done_q      <= 1'b0;
       settle_q    <= 1'b0;
       checking_q  <= 1'b0;
-      end_ok_q    <= 1'b0;
+      post_q      <= 1'b0;
+      release_q   <= 1'b0;
+      time_over_q <= 1'b0;
       exp_end_q   <= '0;
       over_q      <= 1'b0;
       age_q       <= '0;
@@ -89,8 +102,9 @@ module km_host_commit_fv
       done_q     <= status_o.done;
       settle_q   <= settle_busy_i;
       checking_q <= status_o.checking;
-      end_ok_q   <= bank_o.transition && (age_q == AGE_SET) && over_q && !settle_busy_i &&
-                    !old_busy_i;
+      post_q     <= post && !release_now;
+      release_q  <= release_now;
+      time_over_q <= time_over;
       if (hit) exp_end_q <= time_i.cc_start[TCMP_W-1:0] + tcmp_t'(regs_i.transition);
       over_q <= km_time_ge(time_i.ns, km_ns_t'(exp_end_q));
       cc_valid_q <= time_i.cc_valid;
@@ -98,7 +112,7 @@ module km_host_commit_fv
       plain_hit_q <= plain_hit;
       if (!bank_o.armed) moved_q <= 1'b0;
       else if (regs_i.commit_cycle_we || jump) moved_q <= 1'b1;
-      if (!bank_o.transition) age_q <= '0;
+      if (!post) age_q <= '0;
       else if (age_q != AGE_SET) age_q <= age_q + 1'b1;
     end
   end
@@ -128,34 +142,41 @@ module km_host_commit_fv
   a_swap_to_transition :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(bank_o.swap && !direct_q) || (armed_q && !bank_o.armed && bank_o.transition && !trans_q));
+  // local time is free here: a transition rises again only where it moved back before the end
   a_transition_from_swap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(bank_o.transition && !trans_q) || (bank_o.swap && hit_q));
+      !(bank_o.transition && !trans_q) || (bank_o.swap && hit_q) ||
+      (post_q && time_over_q && !time_over));
   a_arm_after_checks :  // from the checks, the buffer's pass over: arming is a new settle epoch
   assert property (@(posedge clk) disable iff (!rst_n)
       !(bank_o.armed && !armed_q) || (checking_q && !settle_q));
   a_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(bank_o.armed || bank_o.transition) || shadow_locked_o);
+      !(bank_o.armed || post) || shadow_locked_o);
   a_armed_xor_transition :
-  assert property (@(posedge clk) disable iff (!rst_n) !(bank_o.armed && bank_o.transition));
-  // transition ends exactly when cc_start + TRANSITION has passed and settle_busy is low (end
-  // compare registered, from the third transition cycle); done, unlock and COMMIT_DONE with it
-  a_transition_end :
-  assert property (@(posedge clk) disable iff (!rst_n) trans_fell == end_ok_q);
-  a_done_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) trans_fell == (status_o.done && !done_q));
-  a_unlock_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) !trans_fell || !shadow_locked_o);
+  assert property (@(posedge clk) disable iff (!rst_n) !(bank_o.armed && post));
+  // transition (the units' view and COMMIT_STATUS) exactly from the swap until cc_start +
+  // TRANSITION has passed, whether or not a settle pass or an old-bank entry still holds DONE
+  a_transition_window :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_o.transition == (post && !time_over));
+  a_status_transition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_o.in_transition == bank_o.transition);
+  // DONE, unlock and COMMIT_DONE in the cycle after TRANSITION is over with nothing pending
+  a_done_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_q == (status_o.done && !done_q));
+  a_unlock_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) !release_q || !shadow_locked_o);
   a_done_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq_o.commit_done == trans_fell);
+  assert property (@(posedge clk) disable iff (!rst_n) irq_o.commit_done == release_q);
 
-  // Induction lemmas: the end time and its compare follow the reference once loaded.
+  // Induction lemmas: the end time and its compare follow the reference once loaded, and the
+  // sequencer is between swap and release exactly in the reference's phase.
   l_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!bank_o.transition || (age_q == '0) || (trans_end_q == exp_end_q))
-      && (!bank_o.transition || ((age_q == AGE_SET) ? (trans_over_q == over_q) : !trans_over_q))
-      && (!bank_o.transition || (age_q != '0) || swap_q)
+      (!post || (age_q == '0) || (trans_end_q == exp_end_q))
+      && (!post || ((age_q == AGE_SET) ? (trans_over_q == over_q) : !trans_over_q))
+      && (!post || (age_q != '0) || swap_q) && (trans_state == post)
       && !(shadow_locked_o && status_o.done) && (!bank_o.armed || moved_q || !recheck_q));
 
   // ---------------------------------------------------------------- covers
@@ -164,12 +185,10 @@ module km_host_commit_fv
   c_direct_swap :
   cover property (@(posedge clk) rst_n && bank_o.swap && direct_q);
   c_done :
-  cover property (@(posedge clk) rst_n && trans_fell);
-  c_settle_holds_end :  // time over, the buffer still settling
-  cover property (@(posedge clk) rst_n && bank_o.transition && (age_q == AGE_SET) && over_q
-      && settle_busy_i);
-  c_old_busy_holds_end :  // time over, settled, a scheduler still holding a retired-bank entry
-  cover property (@(posedge clk) rst_n && bank_o.transition && (age_q == AGE_SET) && over_q
-      && !settle_busy_i && old_busy_i);
+  cover property (@(posedge clk) rst_n && release_q);
+  c_settle_holds_end :  // TRANSITION over, the buffer still settling
+  cover property (@(posedge clk) rst_n && time_over && settle_busy_i);
+  c_old_busy_holds_end :  // TRANSITION over, settled, a scheduler still holding an old entry
+  cover property (@(posedge clk) rst_n && time_over && !settle_busy_i && old_busy_i);
 
 endmodule

@@ -70,7 +70,8 @@ module km_host_commit_fv_top
       .swap_q         (u_dut.u_seq.swap_q),
       .recheck_q      (u_dut.u_seq.recheck_q),
       .trans_end_q    (u_dut.u_seq.trans_end_q),
-      .trans_over_q   (u_dut.u_seq.trans_over_q)
+      .trans_over_q   (u_dut.u_seq.trans_over_q),
+      .trans_state    (u_dut.u_seq.trans_i)
   );
 
 endmodule

@@ -37,8 +37,9 @@ module tb_host_commit_sva;
   longint commit_swaps = 0;
   longint direct_swaps = 0;
   longint plain_hits = 0;  // target cycle starts that must swap
-  longint ends = 0;
-  longint ends_held = 0;  // cycles time was over and settle held the end
+  longint ends = 0;  // TRANSITION ends
+  longint dones = 0;  // releases of the retired bank
+  longint ends_held = 0;  // cycles TRANSITION was over and a settle or old entry held DONE
   longint failures = 0;
   longint resets = 0;
   logic [31:0] vl_word[NUM_VL][VL_IMG_WORDS];
@@ -90,7 +91,8 @@ module tb_host_commit_sva;
       .swap_q         (u_dut.u_seq.swap_q),
       .recheck_q      (u_dut.u_seq.recheck_q),
       .trans_end_q    (u_dut.u_seq.trans_end_q),
-      .trans_over_q   (u_dut.u_seq.trans_over_q)
+      .trans_over_q   (u_dut.u_seq.trans_over_q),
+      .trans_state    (u_dut.u_seq.trans_i)
   );
 
   // CRC-32 (IEEE, reflected), one 32-bit word as four bytes, least significant first
@@ -226,10 +228,9 @@ module tb_host_commit_sva;
       if (bank_o.swap && !u_fv.direct_q) commit_swaps++;
       if (bank_o.swap && u_fv.direct_q) direct_swaps++;
       if (u_fv.trans_fell) ends++;
+      if (u_fv.release_q) dones++;
       if (u_fv.plain_hit) plain_hits++;
-      if (bank_o.transition && u_fv.age_q == u_fv.AGE_SET && u_fv.over_q &&
-          (settle_busy_i || old_busy_i))
-        ends_held++;
+      if (u_fv.time_over && (settle_busy_i || old_busy_i)) ends_held++;
       if (irq_o.commit_err || irq_o.commit_late) failures++;
     end
     if (cycles > WATCHDOG_CYCLES) begin
@@ -270,12 +271,13 @@ module tb_host_commit_sva;
       #(3 + $urandom % 5);
       rst_n = 1'b1;
     end
-    $display("commits %0d, commit swaps %0d, ends %0d, failures %0d, direct swaps %0d", commits,
-             commit_swaps, ends, failures, direct_swaps);
-    $display("cycles the settle pass held the end %0d, plain target hits %0d, resets %0d",
-             ends_held, plain_hits, resets);
-    if (commit_swaps == 0 || ends == 0 || direct_swaps == 0 || ends_held == 0 || failures == 0 ||
-        plain_hits == 0 || resets == 0) begin
+    $display("commits %0d, commit swaps %0d, TRANSITION ends %0d, releases %0d, failures %0d",
+             commits, commit_swaps, ends, dones, failures);
+    $display("direct swaps %0d, plain target hits %0d, resets %0d", direct_swaps, plain_hits,
+             resets);
+    $display("cycles a settle pass or old entry held DONE after TRANSITION %0d", ends_held);
+    if (commit_swaps == 0 || ends == 0 || dones == 0 || direct_swaps == 0 || ends_held == 0 ||
+        failures == 0 || plain_hits == 0 || resets == 0) begin
       $display("TEST FAILED: a cover point was not hit");
     end else begin
       $display("TEST PASSED");
