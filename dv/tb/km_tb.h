@@ -124,13 +124,14 @@ typedef struct {
 } tb_wb_tag_t;
 
 /* Transmit-side checks, each turned on by a case option (see dv/tests/gen/README.rst). */
-#define TB_MAX_PAUSE 64
+#define TB_MAX_PAUSE 256
 #define TB_MAX_SENT 65536
 
 typedef struct {
   double start, end;                /* PAUSE frame end at the pins, end of its quanta (DUT ns) */
   double first_be;                  /* first BE start on this channel after the hold, 0 none */
   uint64_t other_be;                /* BE frames started on other channels inside the hold */
+  double last_in;                   /* latest BE start inside the hold after its start, -1 none */
 } tb_pause_t;
 
 typedef struct {
@@ -150,6 +151,8 @@ typedef struct {
   tb_sent_t *sent;
   int pause_check;                  /* opt pause_check <release slack ns>; hold from the pipeline */
   double pause_slack;
+  int pause_sweep;                  /* opt pause_sweep 1: worst start in a hold MEASURED, no
+                                       BE required on the other channel meanwhile */
   int npause[KMM_MAX_CH];
   tb_pause_t pause[KMM_MAX_CH][TB_MAX_PAUSE];
   int be_drop;                      /* opt be_drop 1 q_drop, 2 hol_drop: missing BE replicas */

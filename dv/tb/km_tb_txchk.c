@@ -103,17 +103,20 @@ static void pause_be_start(int ch, double sof) {
         if (sof > p->start && sof < p->end) p->other_be++;
         continue;
       }
+      if (sof > p->start && sof < p->end && sof - p->start > p->last_in) p->last_in = sof - p->start;
       if (sof > p->start + hold_slack && sof < p->end)
         tb_error("PAUSE: BE frame started on ch%d at %.1f ns, %.1f ns into a hold that ends at "
                  "%.1f ns (the frame in progress may start up to %.1f ns in)", ch, sof,
                  sof - p->start, p->end, hold_slack);
       if (sof > p->start + hold_slack && p->first_be == 0.0) {
         p->first_be = sof;
-        // printed now: a run stopped later by an assertion still reports it
-        printf("MEASURED run_%s pause_hold_ch%d_%d = %.2f us (target %.2f us, quanta x 512 bit "
-               "times), %llu BE frames on the other channel meanwhile\n", tb.test, ch, i,
-               (sof - p->start) / 1000.0, (p->end - p->start) / 1000.0,
-               (unsigned long long)p->other_be);
+        // printed now: a run stopped later by an assertion still reports it; a sweep prints
+        // one line per PAUSE at the end instead
+        if (!chk->pause_sweep)
+          printf("MEASURED run_%s pause_hold_ch%d_%d = %.2f us (target %.2f us, quanta x 512 "
+                 "bit times), %llu BE frames on the other channel meanwhile\n", tb.test, ch, i,
+                 (sof - p->start) / 1000.0, (p->end - p->start) / 1000.0,
+                 (unsigned long long)p->other_be);
         const kmm_txexp_t *h = tb.es.be_exp[ch].head;
         // a frame that was already waiting must start soon after the hold ends; higher
         // classes on the line may go first, hence the case's release slack
@@ -188,6 +191,7 @@ void tb_txchk_pause_rx(int ch, int rate, const kmm_frame_t *f, double sfd_dut) {
   p->end = p->start + quanta * 512.0 * byte_ns(rate) / 8.0;
   p->first_be = 0.0;
   p->other_be = 0;
+  p->last_in = -1.0;
   printf("tb: PAUSE on ch%d, %d quanta: BE held from %.0f to %.0f ns, a frame in progress may "
          "start up to %.1f ns in\n", ch, quanta, p->start, p->end, tb_txchk_hold_slack(rate));
 }
@@ -346,18 +350,35 @@ void tb_txchk_final(void) {
            target, (unsigned long long)chk->prio_viol, tb_txchk_prio_slack(c->rate[0]));
   if (chk->tie_check) tie_final(target);
   if (chk->pause_check) {
-    int n = 0;
+    int n = 0, in_progress = 0;
+    double worst = -1.0, worst_slack = 0.0;
     for (int ch = 0; ch < c->num_ch; ch++)
       for (int i = 0; i < chk->npause[ch]; i++, n++) {
         const tb_pause_t *p = &chk->pause[ch][i];
+        if (p->last_in >= 0.0) in_progress++;
+        if (chk->pause_sweep)
+          printf("tb: PAUSE %d on ch%d ended at %.0f ns: last BE start in the hold %+.1f ns, first "
+                 "after it %+.1f ns\n", i, ch, p->start, p->last_in, p->first_be - p->start);
+        if (p->last_in > worst) {
+          worst = p->last_in;
+          worst_slack = tb_txchk_hold_slack(c->rate[ch]);
+        }
         if (p->first_be == 0.0) {
           tb_error("PAUSE %d on ch%d: no BE frame after the hold", i, ch);
           continue;
         }
-        if (c->num_ch > 1 && p->other_be == 0)
+        if (c->num_ch > 1 && p->other_be == 0 && !chk->pause_sweep)
           tb_error("PAUSE %d on ch%d: BE on the other channel starved during the hold", i, ch);
       }
     if (n == 0) tb_error("pause check: no PAUSE frame was received");
+    if (chk->pause_sweep) {
+      // the start errors above judge each frame; this is the sweep's worst case
+      printf("MEASURED %s pause_last_be_start = %.1f ns (target %.1f ns) after the PAUSE end at "
+             "the receive pins, worst of %d PAUSEs, %d with a frame in progress\n", target, worst,
+             worst_slack, n, in_progress);
+      if (in_progress == 0)
+        tb_error("pause sweep: no BE frame started inside a hold: the stimulus misses its case");
+    }
   }
   if (chk->shuffle_n)
     printf("MEASURED %s tt_shuffle_late_max = %.1f ns (allowed %.1f ns, one maximum frame) over "
