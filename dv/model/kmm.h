@@ -15,6 +15,7 @@ extern "C" {  // Verilator builds the C sources with the C++ compiler
 #define KMM_MAX_SCHED 256
 #define KMM_MAX_FRAME 1518         /* destination through FCS */
 #define KMM_FRAME_BUF 2064         /* longest frame a case sends: past the 11-bit length field */
+#define KMM_RX_OCTETS_MAX 2047     /* RX_OCTETS per frame saturate at the event's 11-bit length */
 #define KMM_MIN_FRAME 64
 #define KMM_VL_PAD 59              /* TT/RC frames padded to this before the SN */
 #define KMM_TT_RING 2

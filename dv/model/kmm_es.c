@@ -706,7 +706,7 @@ static int rx_verdict(kmm_es_t *es, int ch, const kmm_frame_t *f, uint64_t t, in
   *vl_out = -1;
   if (!c->en || !(c->ch_en >> ch & 1)) return KMM_RX_DISABLED;
   pc[KMM_PC_RX]++;
-  pc[KMM_PC_RX_OCTETS] += (uint64_t)f->len;
+  pc[KMM_PC_RX_OCTETS] += (uint64_t)(f->len < KMM_RX_OCTETS_MAX ? f->len : KMM_RX_OCTETS_MAX);
   if (phy_err) {
     pc[KMM_PC_PHY_ERR]++;
     return KMM_RX_PHY;

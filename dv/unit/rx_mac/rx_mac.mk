@@ -1,5 +1,5 @@
 # km_rx_mac unit bench: the receive error table, fragments of 1-12 bytes, runts and oversize
-# frames up to the length field's longest (2,047 bytes).
+# frames to one past the length field's longest (2,048 bytes, counted 2,047).
 TESTS += unit_rx_mac
 run_unit_rx_mac:
 	$(UNIT_VTEST) unit_rx_mac tb_rx_mac $(UNIT_OPT_O0) --timescale 1ns/1ps \

@@ -1,6 +1,6 @@
 // km_rx_mac against the receive error table of units/mac.rst: fragments of 1 to 12 bytes, runts,
-// oversize frames up to the length field's longest and good and bad frames at 10 Gbit/s with /S/
-// on lane 0, FCS from zlib.
+// oversize frames to one past the length field's longest and good and bad frames at 10 Gbit/s
+// with /S/ on lane 0, FCS from zlib.
 module tb_rx_mac;
   import km_pkg::*;
 
@@ -9,7 +9,7 @@ module tb_rx_mac;
   localparam int MIN_FRAME = 64;
   localparam int MAX_FRAME = 1518;
   localparam int MAX_STORED = MAX_FRAME - FCS_BYTES;  // an oversize frame is cut here
-  localparam int LEN_FIELD_MAX = 2047;  // the event's 11-bit octet count
+  localparam int LEN_FIELD_MAX = 2047;  // the event's 11-bit octet count saturates here
   localparam int GAP_WORDS = 3;
   localparam int DRAIN_CYCLES = 40;
   import "DPI-C" function int unsigned ref_crc32(
@@ -55,6 +55,7 @@ module tb_rx_mac;
   // bytes or fewer; one over 1,518 is oversize, delivered cut to 1,514 bytes (FCS not checked)
   typedef struct {
     int len;
+    int octets;
     bit deliver;
     bit runt;
     bit oversize;
@@ -99,6 +100,7 @@ module tb_rx_mac;
       else on_line.push_back(8'(crc >> (8 * (i - body))));  // FCS least significant byte first
     end
     e.len = len;
+    e.octets = len < LEN_FIELD_MAX ? len : LEN_FIELD_MAX;
     e.runt = len < MIN_FRAME;
     e.oversize = len > MAX_FRAME;
     e.deliver = len > FCS_BYTES;
@@ -137,11 +139,11 @@ module tb_rx_mac;
       end else begin
         expect_t e;
         e = exp_evt.pop_front();
-        if (32'(evt.rx_octets) != 32'(e.len) || evt.runt != e.runt || evt.fcs_err != e.fcs_err ||
+        if (32'(evt.rx_octets) != 32'(e.octets) || evt.runt != e.runt || evt.fcs_err != e.fcs_err ||
             evt.phy_err || evt.oversize != e.oversize) begin
           $display(
               "ERROR: frame of %0d bytes: event octets %0d runt %0b fcs_err %0b phy_err %0b oversize %0b, expected octets %0d runt %0b fcs_err %0b oversize %0b",
-              e.len, evt.rx_octets, evt.runt, evt.fcs_err, evt.phy_err, evt.oversize, e.len,
+              e.len, evt.rx_octets, evt.runt, evt.fcs_err, evt.phy_err, evt.oversize, e.octets,
               e.runt, e.fcs_err, e.oversize);
           errors++;
         end
@@ -215,6 +217,7 @@ module tb_rx_mac;
     send_frame(2000, 1'b0);
     send_frame(LEN_FIELD_MAX - 1, 1'b0);
     send_frame(LEN_FIELD_MAX, 1'b1);
+    send_frame(LEN_FIELD_MAX + 1, 1'b0);  // one past: saturates (register map)
     send_frame(1518, 1'b0);
     idle_words(DRAIN_CYCLES);
     if (exp_evt.size() != 0 || exp_out.size() != 0) begin
