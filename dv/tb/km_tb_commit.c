@@ -204,7 +204,7 @@ static void trans_poll_done(int idx, int slot, uint32_t data) {
                "the target cycle start, TRANSITION %u ns (0x%08x)", idx, pushed - start,
                tb.es.transition, data);
   }
-  if (!set && answered > start && (m->trans_first_clear == 0.0 || answered < m->trans_first_clear))
+  if (!set && pushed > start && (m->trans_first_clear == 0.0 || answered < m->trans_first_clear))
     m->trans_first_clear = answered;
   if (pushed >= start + TB_TRANS_TOL_NS && answered <= end - TB_TRANS_TOL_NS) {
     m->trans_set_n++;

@@ -103,7 +103,8 @@ static void pause_be_start(int ch, double sof) {
         if (sof > p->start && sof < p->end) p->other_be++;
         continue;
       }
-      if (sof > p->start && sof < p->end && sof - p->start > p->last_in) p->last_in = sof - p->start;
+      if (sof > p->start && sof < p->end && sof - p->start > p->last_in)
+        p->last_in = sof - p->start;
       if (sof > p->start + hold_slack && sof < p->end)
         tb_error("PAUSE: BE frame started on ch%d at %.1f ns, %.1f ns into a hold that ends at "
                  "%.1f ns (the frame in progress may start up to %.1f ns in)", ch, sof,
