@@ -1185,8 +1185,11 @@ run ``a_done`` at 815 ns) and a tag that never moves (``l_tag``).
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
 with random VL words, 22 of them swapped and ended, 35 failing (CRC, late, sync) and 16 direct
-swaps, 16 target cycle starts that had to swap (seed 23). Five scratch faults were caught by
-``prove``: no settle wait at the end of the transition (``a_transition_end``), a swap without
+swaps, 16 target cycle starts that had to swap (seed 23). Since the transition ends at cc_start
++ TRANSITION whatever the settle, ``a_transition_window`` and ``a_done_at_release`` replace
+``a_transition_end`` and ``a_done_at_end``, which held it until DONE. Five scratch faults were
+caught by ``prove`` before that: no settle wait at the end of the transition (then
+``a_transition_end``), a swap without
 sync or FROZEN (``a_swap_cause``), no swap with sync unless FROZEN (``a_hit_swaps``), arming
 during a settle pass (``a_arm_after_checks``) and the transition timed from local time
 instead of the cycle start (lemma ``l_end``).
@@ -1201,7 +1204,9 @@ of these lines may need the specification settled rather than the design changed
 point                               model
 ==================================  ===========================================================
 port rx, rx_octets                  every received frame counts, PAUSE included ("any verdict")
-rx_octets of an oversize frame      anything from 1,519 to its length (a MAC may stop counting)
+rx_octets of an oversize frame      its length, destination through FCS, as received (register
+                                    map); a frame cut by a stopped receive clock counts from
+                                    nothing to its length
 MAC errors                          exactly one of phy_err, runt, oversize, fcs_err, in that
                                     order (specified); a fragment of 4 bytes or less is a runt
 VL rx_ok                            frames delivered to the host (register map), not copies that
@@ -1865,6 +1870,83 @@ hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still d
 most negative HOST_CORR (its slew takes seconds); CS or CA lost, late or from two SMs at once at
 the top level; a compression master that fails.
 
+Commit TRANSITION, oversize receive octets and PAUSE reaction
+--------------------------------------------------------------
+
+Each test checks a rule of the specification that an earlier test let pass: TRANSITION's end
+against DONE (register map, COMMIT_STATUS; host unit, transition), RX_OCTETS of an oversize
+frame (register map, port counter events; the model no longer lets a MAC stop counting), and the
+last BE start after a PAUSE (MAC unit, PAUSE and priority reaction) with the PAUSE end swept
+across the decisions of back-to-back frames.
+
+=====================  ==========  ==============================================  =========
+test                   config      what                                            case
+=====================  ==========  ==============================================  =========
+tb_commit_transition   bench 10G   IC_DUR 5 us, TRANSITION 600 ns (under the       TRANSITION
+                       to 1G       settle), a commit from 10G to 1G on both
+                                   channels; COMMIT_STATUS read every 100 ns
+                                   (``trans_poll``): set inside TRANSITION, clear
+                                   from 8 ns after it; partner at the bank's rate,
+                                   64-byte broadcasts at 10G 100 and 400 ns after
+                                   the swap (kept) and 1.0 and 1.3 us after
+                                   TRANSITION's end (``adapter_drop``, not
+                                   delivered); MEASURED the end
+tb_rx_oversize         bench 10G   frames of 1,519-1,537, 1,600, 1,777, 2,000,     oversize
+                       + 1G        2,046, 2,047 (the length field's longest) and
+                                   2,048 bytes on both channels, each followed by
+                                   a good frame; rx, oversize and rx_octets in
+                                   full, at most 2,047 a frame, against the model
+tb_pause_sweep_1g      bench 1G    per burst three BE frames of 117, 64 (an        PAUSE
+                                   18-byte host frame, padded) and 117 bytes;
+                                   a PAUSE of 3 quanta whose end at the pins
+                                   steps 240 ns across the burst and 16 ns where
+                                   the third frame is decided (54 PAUSEs, the
+                                   channels in turn): no BE start later than
+                                   737 ns after the PAUSE end while it holds, a
+                                   waiting frame within 737 ns of the hold's end;
+                                   MEASURED the latest start
+tb_pause_sweep_100m    bench 100M  the same at 100M: 3 quanta, steps 2,400 and     PAUSE
+                                   160 ns (24 PAUSEs), bound 7,177 ns
+tb_pause_sweep_10g     bench 10G   the same at 10G: 16 quanta, steps 24 and 2 ns   PAUSE
+                                   (56 PAUSEs), bound 151 ns (150.2 by the
+                                   terms)
+unit_rx_mac            bench       as before, and oversize frames of 1,519-1,534   oversize
+                                   bytes (every end lane, FCS bad on some),
+                                   1,600-1,999 in steps of 37, 2,000, 2,046,
+                                   2,047 and 2,048: event octets in full (2,047
+                                   for the last), oversize, the first 1,514 bytes
+                                   delivered flagged
+=====================  ==========  ==============================================  =========
+
+The register map saturates RX_OCTETS at 2,047 a frame (the rx event's 11 bits), so the
+2,048-byte frame counts 2,047 in the model and the unit bench. The sweeps place the fine steps
+from the specification's figures (idle decision to /S/, wire times) where the third frame is
+decided behind the padded one.
+
+Runs before the commit sequencer's and the receive MAC's mends (main at 8db343e; seeds of the
+make fragments; CPU s of the run, the bench build shared): tb_commit_transition 2.9 s failed:
+TRANSITION still set in a read issued 706 ns after the target cycle start, first read clear
+2,014-2,154 ns after it (MEASURED), the four 10G frames after TRANSITION delivered and not
+counted ``adapter_drop`` (rx 10 against the model's 8 per port). tb_rx_oversize 10.1 s failed:
+rx_octets 28,057 against 31,020 (ch0), 28,056 against 30,492 (ch1); rx and oversize agreed.
+unit_rx_mac failed on the 28 frames of 1,521 bytes and more: octets 1,520. tb_rx_vl and
+tb_rx_vl_asap7 failed on their 1,534-byte frame (rx_octets 10,935 against 10,949); tb_rx_err
+(1,519 bytes) passed. formal_sva_host_commit failed on ``a_transition_window`` at 21,633 ns and
+``formal_host_commit.prove`` ended UNKNOWN on it (``dv/formal/README.rst``). tb_tx_pause,
+tb_tx_pause_station, tb_commit and tb_rx_rate_cable passed with the changed testbench and
+model.
+
+Runs on this branch, both mends in the design: tb_commit_transition passes in 3.8 s (last read
+set 504 ns, first clear 644 ns after the cycle start), tb_rx_oversize 16.6 s, unit_rx_mac
+0.02 s (23 s build), tb_rx_vl 10.8 s and tb_rx_vl_asap7 11.5 s pass; formal_sva_host_commit
+passes (65 commits, 27 swaps, 27 TRANSITION ends, 25 releases, 33,501 cycles of DONE held after
+TRANSITION) and ``formal_host_commit`` prove (5 s) and cover (3 s) pass. tb_pause_sweep_1g
+fails in 9.2 s: 9 of 54 PAUSEs with a BE start 742-874 ns after the PAUSE end;
+tb_pause_sweep_100m fails in 38.5 s: 9 of 24 with 7,315-8,424 ns; tb_pause_sweep_10g passes
+in 3.3 s (102.2 ns worst, 43 of 56 PAUSEs with a frame in progress). The PAUSE sweeps were not
+run against a scheduler mend (none yet). The other tests of ``make test`` were not run on this
+branch.
+
 Mutants
 -------
 
@@ -1894,9 +1976,10 @@ test                    config   checks
 unit_rx_mac             bench    km_rx_mac at 10G against the receive error table: fragments
                                  of 1-12 bytes after good frames (4 bytes or fewer not
                                  delivered, 5 and more delivered flagged runt), runts with
-                                 bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS;
-                                 per frame the rx event's octets and its one error, the
-                                 delivered bytes and flags; FCS by zlib
+                                 bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS,
+                                 oversize frames up to 2,047 bytes; per frame the rx event's
+                                 octets and its one error, the delivered bytes and flags; FCS
+                                 by zlib
 unit_phy_rx_gearbox     bench    km_phy_rx_gearbox: 200 GMII/MII frames of 1-80 bytes under
                                  random input gaps and output holds; every word against the
                                  XGMII layout (start word, bytes from lane 0, /T/, /I/ control
