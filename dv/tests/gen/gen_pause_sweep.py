@@ -60,7 +60,7 @@ def gen_pause_sweep(rate):
     period = round(burst_ns + QUANTA[rate] * 64 * byte + 2 * BOUND_NS[rate] + 20 * byte)
     offsets = [third - BOUND_NS[rate] + d for lo, hi, step in SWEEP[rate]
                for d in range(lo, hi + 1, step)]
-    t = 2000
+    t = 2000 + max(0, round(PAUSE_BYTES * byte - min(offsets)))  # no PAUSE before time 0
     for k, off in enumerate(offsets):
         ch = k % 2  # the channels take turns, half a period apart
         for n in BURST:
@@ -69,7 +69,7 @@ def gen_pause_sweep(rate):
         t += period // 2
     for ch in range(2):  # a frame after the last hold
         c.host_frame("be", 1 << ch, t + period, host_frame(BURST[0], rng))
-    c.opt("max_cycles", (t + 3 * period + 100000) // 2)
+    c.opt("max_cycles", (t + 10 * period + 200000) // 2)  # watchdog only: room for slow releases
     c.write()
 
 
