@@ -22,10 +22,10 @@ counted. Any other failure of a listed test counts, as does a missing result.
   channel meanwhile. A disable in the pass after the enable, after a swap or after a code-11
   refusal each fires it. Passes with commit a3d634f merged.
 * tb_pause_sweep_1g, tb_pause_sweep_100m (``PAUSE``): a BE frame decided just before the PAUSE
-  is seen, behind a padded 64-byte frame, starts 742-874 ns (1G) and 7,315-8,424 ns (100M) after
+  is seen, behind a padded 64-byte frame, starts 750-873 ns (1G) and 7,277-8,424 ns (100M) after
   the PAUSE end, past the 737 and 7,177 ns of the MAC unit's reaction bound; km_tt_sched decides
   a lower frame whenever the stream to the MAC is idle, whatever the MAC and PHY path still
-  holds.
+  holds. Both pass with the scheduler's decision gate (``txm_sch_ahead_ok``) merged.
 
 
 Not built or not run

@@ -1941,11 +1941,12 @@ set 504 ns, first clear 644 ns after the cycle start), tb_rx_oversize 16.6 s, un
 0.02 s (23 s build), tb_rx_vl 10.8 s and tb_rx_vl_asap7 11.5 s pass; formal_sva_host_commit
 passes (65 commits, 27 swaps, 27 TRANSITION ends, 25 releases, 33,501 cycles of DONE held after
 TRANSITION) and ``formal_host_commit`` prove (5 s) and cover (3 s) pass. tb_pause_sweep_1g
-fails in 9.2 s: 9 of 54 PAUSEs with a BE start 742-874 ns after the PAUSE end;
-tb_pause_sweep_100m fails in 38.5 s: 9 of 24 with 7,315-8,424 ns; tb_pause_sweep_10g passes
-in 3.3 s (102.2 ns worst, 43 of 56 PAUSEs with a frame in progress). The PAUSE sweeps were not
-run against a scheduler mend (none yet). The other tests of ``make test`` were not run on this
-branch.
+fails in 7.9 s: 9 of 54 PAUSEs with a BE start 750-873 ns after the PAUSE end;
+tb_pause_sweep_100m fails in 31.2 s: 9 of 24 with 7,277-8,424 ns; tb_pause_sweep_10g passes
+in 2.7 s (108.4 ns worst, 42 of 56 PAUSEs with a frame in progress). With the scheduler's
+decision gate (``txm_sch_ahead_ok``) merged on a scratch copy, all three pass: worst
+564.1 ns (1G, 37 of 54 with a frame in progress), 5,028.3 ns (100M, 16 of 24) and 108.4 ns
+(10G), and tb_tx_pause passes. The other tests of ``make test`` were not run on this branch.
 
 Mutants
 -------
