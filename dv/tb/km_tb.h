@@ -58,6 +58,7 @@ enum { TB_RD_ID, TB_RD_CFG0, TB_RD_PORT, TB_RD_VL, TB_RD_STATS, TB_RD_IGNORE, TB
 #define TB_MAX_BANK 16
 #define TB_MAX_COMMIT 128
 #define TB_MAX_PCF 64
+#define TB_TRANS_POLL 64
 
 enum { TB_COMMIT_OK, TB_COMMIT_LATE, TB_COMMIT_CRC, TB_COMMIT_WIN, TB_COMMIT_RECHECK,
        TB_COMMIT_NOCYCLE, TB_COMMIT_MOVEFAIL, TB_COMMIT_CC_LEN, TB_COMMIT_CODE,
@@ -85,6 +86,10 @@ typedef struct {                    /* 'commit' record: shadow load and commit a
   int err_code;                     /* TB_COMMIT_CODE; err_entry -1 not checked */
   int bad_next;                     /* the image's RESERVE free-by word of err_ch is off */
   int bad_entry, bad_ns;            /* by bad_ns ns, at entry bad_entry */
+  double trans_next;                /* trans_poll: next read, DUT ns */
+  int trans_set_n, trans_clear_n;   /* reads inside TRANSITION, and after it */
+  int trans_late;                   /* reads after it that showed TRANSITION set */
+  double trans_last_set, trans_first_clear;  /* latest push read set, earliest answer clear */
 } tb_commit_t;
 
 typedef struct {                    /* an accepted PCF as the model sees it */
@@ -102,6 +107,9 @@ typedef struct {
   int swaps, swaps_nosync, swap_nosync_min;  /* bank swaps seen; opt swap_nosync */
   tb_commit_t commit[TB_MAX_COMMIT];
   uint32_t commit_lead, transition;
+  uint32_t trans_poll;              /* opt trans_poll <ns>: COMMIT_STATUS read this often */
+  double trans_poll_push[TB_TRANS_POLL];  /* push time of each poll read in flight, by slot */
+  int trans_poll_slot;
   int perm_log_check, npcf;
   tb_pcf_seen_t pcf[TB_MAX_PCF];
   uint32_t perm_log[65];
@@ -116,13 +124,14 @@ typedef struct {
 } tb_wb_tag_t;
 
 /* Transmit-side checks, each turned on by a case option (see dv/tests/gen/README.rst). */
-#define TB_MAX_PAUSE 64
+#define TB_MAX_PAUSE 256
 #define TB_MAX_SENT 65536
 
 typedef struct {
   double start, end;                /* PAUSE frame end at the pins, end of its quanta (DUT ns) */
   double first_be;                  /* first BE start on this channel after the hold, 0 none */
   uint64_t other_be;                /* BE frames started on other channels inside the hold */
+  double last_in;                   /* latest BE start inside the hold after its start, -1 none */
 } tb_pause_t;
 
 typedef struct {
@@ -142,6 +151,8 @@ typedef struct {
   tb_sent_t *sent;
   int pause_check;                  /* opt pause_check <release slack ns>; hold from the pipeline */
   double pause_slack;
+  int pause_sweep;                  /* opt pause_sweep 1: worst start in a hold MEASURED, no
+                                       BE required on the other channel meanwhile */
   int npause[KMM_MAX_CH];
   tb_pause_t pause[KMM_MAX_CH][TB_MAX_PAUSE];
   int be_drop;                      /* opt be_drop 1 q_drop, 2 hol_drop: missing BE replicas */
