@@ -11,16 +11,6 @@ Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the f
 the run must show: they run in ``make test`` and such a failure is reported as known, not
 counted. Any other failure of a listed test counts, as does a missing result.
 
-* tb_chen_lower (``a_cmd_queue``): CH_EN cleared in the cycle after the scheduler takes an RC or
-  BE head lets the disable flush pop that head; the command finds its queue empty and ends void
-  with no answer, so km_sch_tx waits for its beats and the port sends nothing until reset. Each
-  of the ten sweeps (two channels, RC0-RC3 and BE) alone fires it. Passes with commits a3d634f
-  and 38392dd merged.
-* tb_chen_settle, tb_chen_settle_flight (``a_settle_cycles``): a settle's ring probe on a
-  disabled channel waits behind the disable flush, which km_buf_txq serves first, past
-  SETTLE_MAX (15 cycles in PROBE, flight 16); its VL stays locked for pops and pushes on every
-  channel meanwhile. A disable in the pass after the enable, after a swap or after a code-11
-  refusal each fires it. Passes with commit a3d634f merged.
 * tb_pause_sweep_1g, tb_pause_sweep_100m (``PAUSE``): a BE frame decided just before the PAUSE
   is seen, behind a padded 64-byte frame, starts 750-873 ns (1G) and 7,277-8,424 ns (100M) after
   the PAUSE end, past the 737 and 7,177 ns of the MAC unit's reaction bound; km_tt_sched decides
