@@ -413,7 +413,7 @@ void tb_vlpoll_final(void);
 uint32_t tb_vl_flags(const kmm_vl_t *v);  /* VL word 0 of an entry */
 /* CH_EN writes under traffic (km_tb_chen.c) */
 int tb_chen_opt(const char *name, uint64_t v);
-void tb_chen_add(const char *t, int mask);
+void tb_chen_add(const char *t, int mask, const char *sweep);
 void tb_chen_poll(void);
 void tb_chen_sent(int ch, const kmm_txexp_t *e);
 void tb_chen_final(void);

@@ -23,7 +23,9 @@ def new_case(name, title):
 # Lower-frame decision. Each trial on channel ch: a long BE frame holds the port while frames of
 # one lower queue are written behind it; when it ends the scheduler takes the queue's head, and
 # CH_EN bit ch is cleared at a time swept in core cycles across that decision. The channel is
-# enabled again 3.3 us after the trial starts; the next trial's long frame must be sent.
+# enabled again 3.3 us after the trial starts; the next trial's long frame must be sent. Each
+# sweep (channel, queue) must flush the queue's frame in some trials and lose it to the scheduler
+# in others, so a move of the decision off DECIDE fails the test.
 RATES = ["10G", "1G"]
 BLOCK_LEN = (1514, 150)         # about 1.3 us on the line at 10G and 1G
 DECIDE = (1597, 1017)           # trial start to the head's decision in this bench, ns per channel
@@ -68,7 +70,7 @@ def gen_lower():
             idx = rc_vl(level)
             c.host_frame("rc", idx, t + 300 + level, vl_host_frame(0x0C00 + idx, 64, rng))
         c.host_frame("be", BOTH, t + 300, be_frame(PEER, STATION, 64, rng))
-        c.lines.append(f"chen {t + DECIDE[ch] + x} {BOTH & ~(1 << ch)}")
+        c.lines.append(f"chen {t + DECIDE[ch] + x} {BOTH & ~(1 << ch)} {q}")  # sweep (ch, q)
         c.lines.append(f"chen {t + 3300} {BOTH}")
     # TT on both channels every cycle; at the end one frame of every class on both channels
     for n in range(cycles + 1):
