@@ -701,6 +701,7 @@ int km_tb_final(const char *meas_name, int meas_rate) {
   tb_syncchk_final();
   tb_line_final();
   tb_chen_final();
+  tb_preempt_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     for (int d = 0; d < 2; d++) {
       km_pcap_close(tb.pcap[ch][d]);

@@ -417,6 +417,10 @@ void tb_chen_add(const char *t, int mask, const char *sweep);
 void tb_chen_poll(void);
 void tb_chen_sent(int ch, const kmm_txexp_t *e);
 void tb_chen_final(void);
+/* aborted frames against the frame behind them (km_tb_preempt.c) */
+void tb_preempt_add(const char *line);
+void tb_preempt_line(int ch, const kmm_frame_t *f, double sof, int err);
+void tb_preempt_final(void);
 
 #ifdef __cplusplus
 }

@@ -356,6 +356,8 @@ int tb_load_case(const char *path) {
       // 'chen <t> <mask> [<sweep>]': CH_EN written with mask at t, or t after the enable
       // ('enable+<t>'); a disable naming a sweep (rc0..rc3, be) follows that queue's last frame
       tb_chen_add(a, (int)strtol(b, NULL, 0), c3);
+    } else if (!strcmp(kind, "ptrial")) {
+      tb_preempt_add(line);
     } else if (!strcmp(kind, "load")) {
       load_stream(line);
     } else if (!strcmp(kind, "peer")) {

@@ -111,6 +111,7 @@ void tb_sb_tx(int ch, int rate, const kmm_frame_t *f, double sof, int err) {
     return;
   }
   tb_cmtload_line(ch, rate, f, sof, err);
+  tb_preempt_line(ch, f, sof, err);
   // a frame started at the old rate may end after a commit's swap
   int old_rate = es->old_valid && rate == es->old_cfg->rate[ch] && sof < (double)es->trans_until;
   if (rate != c->rate[ch] && !old_rate) {

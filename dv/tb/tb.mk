@@ -7,7 +7,7 @@ TB_C := dv/tb/km_tb.c dv/tb/km_tb_case.c dv/tb/km_tb_prog.c dv/tb/km_tb_sb.c dv/
   dv/tb/km_tb_txchk.c dv/tb/km_tb_commit.c dv/tb/km_tb_pcfchk.c dv/tb/km_tb_order.c \
   dv/tb/km_tb_phy.c dv/tb/km_tb_sync.c dv/tb/km_tb_stats.c dv/tb/km_tb_diag.c \
   dv/tb/km_tb_cmtload.c dv/tb/km_tb_early.c dv/tb/km_tb_syncchk.c dv/tb/km_tb_line.c \
-  dv/tb/km_tb_image.c dv/tb/km_tb_vlpoll.c dv/tb/km_tb_chen.c \
+  dv/tb/km_tb_image.c dv/tb/km_tb_vlpoll.c dv/tb/km_tb_chen.c dv/tb/km_tb_preempt.c \
   dv/model/kmm_es.c dv/model/kmm_pcf.c dv/model/kmm_net.c dv/model/kmm_line.c dv/model/kmm_pool.c
 # the time base's broadcast in km_top, probed for the block's local time
 TB_TIME_PATH ?= u_dut.time_all_time
