@@ -11,11 +11,6 @@ Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the f
 the run must show: they run in ``make test`` and such a failure is reported as known, not
 counted. Any other failure of a listed test counts, as does a missing result.
 
-* tb_chen_lower (``a_cmd_queue``): CH_EN cleared in the cycle after the scheduler takes an RC or
-  BE head lets the disable flush pop that head; the command finds its queue empty and ends void
-  with no answer, so km_sch_tx waits for its beats and the port sends nothing until reset. Each
-  of the ten sweeps (two channels, RC0-RC3 and BE) alone fires it. Passes with commits a3d634f
-  and 38392dd merged.
 * tb_chen_settle, tb_chen_settle_flight (``a_settle_cycles``): a settle's ring probe on a
   disabled channel waits behind the disable flush, which km_buf_txq serves first, past
   SETTLE_MAX (15 cycles in PROBE, flight 16); its VL stays locked for pops and pushes on every
@@ -241,10 +236,12 @@ Timing
 Weaknesses
 ----------
 
-* Abort and requeue: no directed test runs the case review found (a PREEMPT entry missing after
-  its abort, a lower decision before the aborted frame's done). The scheduler's hold and the
-  buffer's hide are asserted in every run with aborts (a_requeued_first, a_abort_hides,
-  a_lower_head_stable in unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g). The hold
+* Abort and requeue: tb_preempt_order runs the case review found (a PREEMPT entry with no frame
+  after its cut, the guard falling back to the RESERVE entry behind it; 10G and 1G; RC1, RC3
+  and BE), but none of its sweeps puts a lower decision between a cut frame's stream end and
+  its done: it passes with the scheduler's hold tied off too. The hold and the buffer's hide
+  are shown by their assertions only (a_requeued_first, a_abort_hides, a_lower_head_stable in
+  unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g, tb_preempt_order). The hold
   rests on the buffer hiding the queue from the cycle after the done, across two units; a
   tracked aborted frame whose done never came would hold that channel's lower frames.
 * File length: km_top.sv (635, with the shared VL table) and km_buf_mgr.sv (610) have more lines

@@ -547,6 +547,60 @@ tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100
 tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18), tb_tx_tt_1g 450 s: about 40
 CPU-minutes together, 20 minutes of the CI run on 2 cores.
 
+Aborted frames and the frame behind them
+----------------------------------------
+
+Case from ``dv/tests/gen/gen_preempt.py``, make fragment ``dv/tb/preempt_order.mk``, checks in
+``dv/tb/km_tb_preempt.c`` (record ``ptrial``, ``dv/tests/gen/README.rst``). A trial: a BE
+blocker holds the port while a long frame Y (1,518 bytes on the wire) and a short frame X (68
+or 69) are written behind it in one queue, RC1, RC3 or BE (for RC one VL, SN n and n + 1). A
+PREEMPT entry, with a RESERVE entry 200 ns (10G) or 1.5 us (1G) behind it, falls at a swept time
+after Y's start. ch0 at 10G (four trials a 20 us cycle), ch1 at 1G; LEAD 400 ns, so that the
+PREEMPT entry's pop can come after Y has started.
+
+========  ==================================================  ===============  ===============
+variant   PREEMPT dispatch after Y's start                    10G, step        1G, step
+========  ==================================================  ===============  ===============
+early     around the cut rule's limit for starting Y          430-730, 4 ns    760-1,060, 20
+late      around Y's end: the abort near the end of its       1,100-1,400, 4   12,200-12,536,
+          stream                                                               24
+missing   no frame for the PREEMPT entry (``tt_empty``): the  450-1,150, 8     760-1,060, 20
+          guard falls back to the RESERVE entry
+          (``units/sched.rst``, preemption)
+========  ==================================================  ===============  ===============
+
+The times are the generator's plan, from Y's start measured on this bench (949 ns after the
+trial start at 10G, 1,570 ns at 1G); the test prints each sweep's measured range. Checks:
+
+* A cut Y comes again complete before X, and each is sent complete once (the scoreboard's queue
+  order too); a cut frame is the head of its queue in the model (its bytes on the pins, less a
+  GMII /E/ byte).
+* SN of every RC VL with the integrity flag on the pins by the receive rule (``units/rx.rst``:
+  SN 0 or PSN + 1 .. PSN + 1 + MCFL, MCFL 0): no frame a receiver would count
+  ``integrity_err``.
+* TT frames at dispatch within 16 ns (10G) and 24 ns (1G), media reservation, the port and VL
+  counters at readback: the line checks and the scoreboard, as in every test.
+* Aim: each of the 18 sweeps (channel, queue, variant) must hold trials with Y cut and trials
+  without, or the window has moved off the cut.
+
+With LEAD 400 ns the missing variant at 10G has the cut before the empty pop for dispatches up
+to about 700 ns after Y's start and the empty pop first (cut for the RESERVE entry) beyond; at
+1G the cut always comes first. Not covered: a lower class that could go ahead of the hidden
+queue (no frame waits in another queue during a trial; the priority check would flag a short
+lower frame that legally fits where Y does not), 100 Mbit/s, the flight configuration.
+
+Results at this writing (seed 91): the test passes on the design before the scheduler's hold and
+the buffer's hide (f66ddda), on that design with commits a3d634f, 38392dd and a8b4ae3 merged,
+and on the merged design (9515f5b): 0 errors, 1,148 RC frames in SN order, TT start error at
+most 4.5 ns over 1,410 TT frames, ch0 cutting 421 long frames and ch1 80 (98 on the first two,
+whose case had the 1G early and missing windows 60 ns later); every sweep has cut and uncut
+trials (10G: 36-60 cut of 76-88, 1G: 7-10 of 15-16). 135 s of CPU, 4 ms of simulated time, on
+the shared machine. The merged design with the hold tied off and ``a_requeued_first`` removed (a
+scratch copy) passes as well, and so does a scratch case on it with the missing variant at 1G
+swept over the whole long frame (75 cuts from 17 to 1,449 bytes, RC1): no trial puts a lower
+decision between a cut frame's stream end and its done, so this test does not show the hold to
+be needed; the hold rests on its assertion.
+
 Receive, synchronization and commit tests
 -----------------------------------------
 
@@ -1420,7 +1474,12 @@ tb_chen_lower           bench     ch0 10G, ch1 1G. Per trial a long BE frame hol
                                   and set 3.3 us after the trial starts. The channel must send
                                   the next trial's BE frame (``opt chen_live``), a TT frame every
                                   cycle and at the end one frame of every class; the other
-                                  channel sends every RC and BE frame
+                                  channel sends every RC and BE frame. The clear's centre
+                                  (1,597 and 1,017 ns after the trial start) was measured on the
+                                  bench, so each sweep (channel, queue) must see the queue's
+                                  frame flushed in some trials and taken by the scheduler first
+                                  in others, or the test fails ("missed the scheduler's
+                                  decision")
 tb_chen_settle          bench     no traffic on ch1, TT, RC and BE on ch0. CH_EN bit 1 cleared
                         10G       and set 500 ns later at 200, 900 and 1,600 ns into each pass:
                                   the pass of the BANK write at programming (from the enable),
@@ -1434,7 +1493,7 @@ tb_chen_settle_flight   flight    the same with three channels, ch1 cut. Spaced 
                                   load, else 7), the next one after the 41.2 us settle pass
 ======================  ========  ===============================================================
 
-Results at this writing. On main's design tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
+Results at this writing. On the design of f66ddda tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
 the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
 ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
 past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
@@ -1446,6 +1505,14 @@ flushed on ch0 and ch1, 376 and 430 taken by the scheduler first, 130 TT frames 
 of CPU (with a3d634f alone it passes as well). An earlier form of tb_chen_lower, with four
 frames in one queue so that the flush never empties it, ran to its end on main's design with 0
 errors (750 trials, 123 s of CPU).
+
+With the sweep check (each of the ten sweeps must flush the queue's frame in some trials and
+lose it to the scheduler first in others) tb_chen_lower passes on the merged design (9515f5b):
+per sweep, of 51 trials, ch0 RC0-RC3 flushed 20-22 and taken 23-25, BE 26 and 25; ch1 13-18 and
+33-38; 104 s of CPU. In 6 or 7 trials of each ch0 RC sweep the queue's frame had left before
+the clear (a trial's RC frame sent ahead of its blocker), reported and counted for neither side.
+Its case with every clear moved 300 ns later (a scratch copy) fails on all ten sweeps with
+"missed the scheduler's decision".
 
 tb_chen_settle_flight on main's design stops at ``a_settle_cycles`` 0.6 us after the enable
 ("settle past 20 cycles, per state from VLRD: 1 1 1 16"), 2 s of CPU; its case without the
