@@ -424,10 +424,14 @@ void tb_vlpoll_final(void);
 uint32_t tb_vl_flags(const kmm_vl_t *v);  /* VL word 0 of an entry */
 /* CH_EN writes under traffic (km_tb_chen.c) */
 int tb_chen_opt(const char *name, uint64_t v);
-void tb_chen_add(const char *t, int mask);
+void tb_chen_add(const char *t, int mask, const char *sweep);
 void tb_chen_poll(void);
 void tb_chen_sent(int ch, const kmm_txexp_t *e);
 void tb_chen_final(void);
+/* aborted frames against the frame behind them (km_tb_preempt.c) */
+void tb_preempt_add(const char *line);
+void tb_preempt_line(int ch, const kmm_frame_t *f, double sof, int err);
+void tb_preempt_final(void);
 
 #ifdef __cplusplus
 }
