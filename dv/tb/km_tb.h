@@ -132,6 +132,7 @@ typedef struct {
   double first_be;                  /* first BE start on this channel after the hold, 0 none */
   uint64_t other_be;                /* BE frames started on other channels inside the hold */
   double last_in;                   /* latest BE start inside the hold after its start, -1 none */
+  double last_slack;                /* the reaction bound at that start's port rate */
 } tb_pause_t;
 
 typedef struct {

@@ -19,6 +19,30 @@ static struct {
   double first_tt, last_tt, busy, busy_at_last_tt;
 } util[KMM_MAX_CH];
 
+/* The line after each of the last frames recorded. Frames are judged at their end; after a commit
+ * that changes the rate, lower frames on the new adapter can start behind an old-rate TT frame
+ * still draining on the old one and end first, so that TT frame is judged against the line as it
+ * was before them. */
+#define TB_LINE_HIST 8
+static kmm_line_t line_hist[KMM_MAX_CH][TB_LINE_HIST];
+static unsigned line_hist_n[KMM_MAX_CH];
+
+static void line_frame(int ch, int rate, int cls, double sof, int len, int aborted) {
+  kmm_line_frame(&tb.es, ch, rate, cls, sof, len, aborted);
+  line_hist[ch][line_hist_n[ch]++ % TB_LINE_HIST] = tb.es.line[ch];
+}
+
+/* the line after the newest recorded frame that started before sof (none: an idle line) */
+static kmm_line_t line_before(int ch, double sof) {
+  kmm_line_t none;
+  memset(&none, 0, sizeof(none));
+  for (unsigned k = 1; k < TB_LINE_HIST && k < line_hist_n[ch]; k++) {
+    const kmm_line_t *l = &line_hist[ch][(line_hist_n[ch] - 1 - k) % TB_LINE_HIST];
+    if (l->sof < sof) return *l;
+  }
+  return none;
+}
+
 static void account(int ch, int rate, int cls, double sof, int len) {
   if (cls == KMM_CLS_TT && util[ch].first_tt == 0.0) util[ch].first_tt = sof;
   if (util[ch].first_tt == 0.0) return;
@@ -116,25 +140,29 @@ void tb_line_lower(int ch, int rate, int cls, const kmm_frame_t *f, double sof, 
              (unsigned long long)hit.dispatch);
   }
   account(ch, rate, cls, sof, f->len);
-  kmm_line_frame(es, ch, rate, cls, sof, f->len, aborted);
+  line_frame(ch, rate, cls, sof, f->len, aborted);
 }
 
 void tb_line_pcf(int ch, int rate, const kmm_frame_t *f, double sof) {
   account(ch, rate, KMM_CLS_PCF, sof, f->len);
-  kmm_line_frame(&tb.es, ch, rate, KMM_CLS_PCF, sof, f->len, 0);
+  line_frame(ch, rate, KMM_CLS_PCF, sof, f->len, 0);
 }
 
 /* a TT frame matched to expectation e; 0 if it started outside the model's window */
 int tb_line_tt(int ch, int rate, int vl, const kmm_txexp_t *e, double sof, const kmm_frame_t *f) {
   kmm_es_t *es = &tb.es;
   kmm_tt_launch_t x;
+  kmm_line_t later = es->line[ch];
+  int ended_first = later.valid && later.sof > sof;  // started behind this one, ended first
+  if (ended_first) es->line[ch] = line_before(ch, sof);
   kmm_tt_launch(es, ch, rate, e, tb.tol_tt[rate], late_bound[rate], &x);
   double d = sof - (double)e->t_min;
   if (e->mode == KMM_TTM_SHUFFLE) tb_txchk_tt_shuffle_ok(ch, vl, e->t_min, d, rate);  // statistics
   ifg_sample(ch, rate, &es->line[ch]);
   account(ch, rate, KMM_CLS_TT, sof, f->len);
-  kmm_line_frame(es, ch, rate, KMM_CLS_TT, sof, f->len, 0);
+  line_frame(ch, rate, KMM_CLS_TT, sof, f->len, 0);
   es->line[ch].pushed = x.chain && d > tb.tol_tt[rate];
+  if (ended_first && later.free > es->line[ch].free) es->line[ch] = later;
   if (sof >= x.lo && sof <= x.hi) return 1;
   tb_error("TT %s frame of VL %d on ch%d started %.1f ns from its dispatch time %llu, allowed "
            "%.1f to %.1f (in front: %s)", mode_name[e->mode], vl, ch, d,

@@ -103,8 +103,10 @@ static void pause_be_start(int ch, double sof) {
         if (sof > p->start && sof < p->end) p->other_be++;
         continue;
       }
-      if (sof > p->start && sof < p->end && sof - p->start > p->last_in)
+      if (sof > p->start && sof < p->end && sof - p->start > p->last_in) {
         p->last_in = sof - p->start;
+        p->last_slack = hold_slack;  // a commit may have changed the rate since the PAUSE
+      }
       if (sof > p->start + hold_slack && sof < p->end)
         tb_error("PAUSE: BE frame started on ch%d at %.1f ns, %.1f ns into a hold that ends at "
                  "%.1f ns (the frame in progress may start up to %.1f ns in)", ch, sof,
@@ -362,7 +364,7 @@ void tb_txchk_final(void) {
                  "after it %+.1f ns\n", i, ch, p->start, p->last_in, p->first_be - p->start);
         if (p->last_in > worst) {
           worst = p->last_in;
-          worst_slack = tb_txchk_hold_slack(c->rate[ch]);
+          worst_slack = p->last_slack;
         }
         if (p->first_be == 0.0) {
           tb_error("PAUSE %d on ch%d: no BE frame after the hold", i, ch);
