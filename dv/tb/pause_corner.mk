@@ -1,0 +1,16 @@
+# PAUSE reaction corner cases: back-to-back BE frames of 1 to 16 bytes under a swept PAUSE, and a
+# slow-to-10G commit with an old-rate TT frame across the boundary, BE behind it and a PAUSE
+# ending after the swap; cases from dv/tests/gen/gen_pause_corner.py.
+TESTS += tb_pause_short_10g tb_pause_short_1g tb_pause_rate_1g tb_pause_rate_100m
+
+run_tb_pause_short_10g:
+	$(call tb_run,tb_pause_short_10g,$(TB_BENCH),pause_short_10g.txt,+seed=121)
+
+run_tb_pause_short_1g:
+	$(call tb_run,tb_pause_short_1g,$(TB_BENCH),pause_short_1g.txt,+seed=122)
+
+run_tb_pause_rate_1g:
+	$(call tb_run,tb_pause_rate_1g,$(TB_BENCH),pause_rate_1g.txt,+seed=123)
+
+run_tb_pause_rate_100m:
+	$(call tb_run,tb_pause_rate_100m,$(TB_BENCH),pause_rate_100m.txt,+seed=124)
