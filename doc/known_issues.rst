@@ -16,6 +16,16 @@ counted. Any other failure of a listed test counts, as does a missing result.
   the PAUSE end, past the 737 and 7,177 ns of the MAC unit's reaction bound; km_tt_sched decides
   a lower frame whenever the stream to the MAC is idle, whatever the MAC and PHY path still
   holds. Both pass with the scheduler's decision gate (``txm_sch_ahead_ok``) merged.
+* tb_pause_short_10g, tb_pause_short_1g: BE frames of 1 to 16 bytes back to back are decided as
+  soon as their one or two beats have gone to the MAC, which pads them later, so several are
+  committed ahead of a PAUSE: the last starts up to 272.7 ns (10G) and 1,517.4 ns (1G) after the
+  PAUSE end, against 151 and 737. Pass with the decision gate (commits 46855a1, cded8a7) merged.
+* tb_pause_rate_1g, tb_pause_rate_100m: after a commit from 1G or 100M to 10G a BE frame is
+  decided behind the old bank's TT frame still crossing the boundary and starts up to 483.3 ns
+  (1G) and 3,649.9 ns (100M) after the PAUSE end, against 151. tb_pause_rate_1g passes with the
+  decision gate merged; tb_pause_rate_100m still gives 634.1 ns, within the gate's listed limit
+  (the first new-rate frame waits for the old adapter to take the last IFG's idle end) but not
+  the bound.
 
 
 Not built or not run

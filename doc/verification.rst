@@ -402,6 +402,9 @@ pins of each channel and judges, for every test:
   behind a lower frame, or behind TT frames one delayed, at most one maximum frame late. A
   RESERVE or PREEMPT frame behind TT frames that a lower frame delayed must still be on time:
   the free-by times (``units/sched.rst``) keep the chain in front of it free.
+* Frames are judged at their end. After a commit that raises the rate, lower frames on the new
+  adapter may start behind an old-rate TT frame still draining on the old one and end first;
+  that TT frame is judged against the line as it was before them.
 * Lateness: a RESERVE or PREEMPT frame later than dispatch + 16, 24, 64 ns counts ``tt_late``,
   a SHUFFLE frame ``shuffle_late``, whatever is in front; where the model's line end leaves
   the verdict within the block's projection margin (lane pad, two words, 48 ns) the counter may
@@ -1947,6 +1950,76 @@ in 2.7 s (108.4 ns worst, 42 of 56 PAUSEs with a frame in progress). With the sc
 decision gate (``txm_sch_ahead_ok``) merged on a scratch copy, all three pass: worst
 564.1 ns (1G, 37 of 54 with a frame in progress), 5,028.3 ns (100M, 16 of 24) and 108.4 ns
 (10G), and tb_tx_pause passes. The other tests of ``make test`` were not run on this branch.
+
+PAUSE reaction corner cases
+---------------------------
+
+The last BE start after a PAUSE end (MAC unit, PAUSE and priority reaction: 151 / 737 ns at
+10G / 1G) in two cases its derivation does not cover by itself: frames the MAC pads after their
+stream has ended, and old-rate bytes still ahead of a new-rate frame after a commit. Cases from
+``dv/tests/gen/gen_pause_corner.py``, make fragment ``dv/tb/pause_corner.mk``, checks of
+``pause_check`` and ``pause_sweep`` (above): every BE start inside a hold later than the bound at
+the port's rate then is an error, a frame waiting at the hold's end starts within the bound, and
+MEASURED gives the latest start in a hold at the bound of that start's rate.
+
+=====================  ==========  ==============================================  =========
+test                   config      what                                            case
+=====================  ==========  ==============================================  =========
+tb_pause_short_10g     bench 10G   bursts of ten BE host frames of 1 to 16 bytes   short
+                                   (one and two beats, every length in turn, the
+                                   MAC pads each to 60), the channels in turn; a
+                                   PAUSE of 16 quanta whose end steps 2 ns over
+                                   two frame periods (134 ns) from the fourth
+                                   frame's predicted start less the bound (67
+                                   PAUSEs); bound 151 ns (150.2 by the terms)
+tb_pause_short_1g      bench 1G    the same at 1G: 3 quanta, steps of 16 ns over   short
+                                   1,344 ns (84 PAUSEs), bound 737 ns
+tb_pause_rate_1g       bench 1G    IC_DUR 10 us; commits swap both channels from   rate
+                       to 10G      1G to 10G and back every two cycles (30 to
+                                   10G). The 1G bank's TT frame (205 bytes,
+                                   RESERVE 600 ns before the boundary) still on
+                                   the line 1.2 us past the swap; three BE frames
+                                   written behind it, held by the armed boundary;
+                                   a 10G PAUSE of 60 quanta ending 60 to 1,800 ns
+                                   after the swap in steps of 60 (ch1 30 ns
+                                   later), a BE frame written inside each hold;
+                                   the 10G bank's TT at 2.5 us; bound 151 ns.
+                                   TT launch windows, lateness counters and the
+                                   scoreboard (no frame lost, duplicated or cut)
+                                   as in every test
+tb_pause_rate_100m     bench 100M  the same from 100M: IC_DUR 20 us, TT frame of   rate
+                       to 10G      65 bytes 2 us before the boundary (4.8 us past
+                                   it), 200 quanta, PAUSE ends 60 to 5,460 ns
+                                   after the swap in steps of 300 (ch1 150 ns
+                                   later, 19 commits to 10G), the 10G bank's TT
+                                   at 6 us
+=====================  ==========  ==============================================  =========
+
+The fine steps come from the specification's figures (idle decision to /S/, 84 line bytes per
+padded frame, the old frame's wire time), not from the design. The rate cases send the PAUSE at
+10G once the new adapter is open (a 72-byte PAUSE takes 57.6 ns, so the first end is 60 ns after
+the swap), so its quanta and the bound are both of the new rate.
+
+Runs (seeds of the make fragment, CPU s of the run, the bench build shared). On this design:
+tb_pause_short_10g 5.0 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, the latest
+272.7 ns after the PAUSE end; tb_pause_short_1g 19.7 s fails: 98 starts in all 84 PAUSEs, up to
+1,517.4 ns; tb_pause_rate_1g 66.3 s fails: a 10G BE frame decided behind the 1G frame's stream
+starts up to 483.3 ns after the PAUSE end (11 PAUSEs, ending 660 to 990 ns after the swap);
+tb_pause_rate_100m 84.1 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
+Apart from these starts no error: every TT frame inside its launch window, counters equal to
+the model's, no frame lost, duplicated or cut. tb_tx_rate and tb_pause_sweep_10g pass with the
+changed line model.
+
+With the scheduler's decision gate and the MAC's ahead flag (commits 46855a1, cded8a7, 0aa7847)
+merged on a scratch copy: tb_pause_short_10g passes (120.1 ns worst, 67 PAUSEs with a frame in
+progress), tb_pause_short_1g passes (666.0 ns, 81 of 84), tb_pause_rate_1g passes (88.1 ns, 9
+of 60). tb_pause_rate_100m (65.8 s) fails: with PAUSE ends 3,060 to 3,510 ns after the swap a
+10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 PAUSEs), nothing else. The excess
+(up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists with the gate
+(the first frame at the new rate waits for the old adapter to take the idle end of the last
+IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep did not show that limit's
+136 ns. Not run: the flight configuration, short frames at 100M, a commit from 10G to a slower
+rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed adapter).
 
 Mutants
 -------
