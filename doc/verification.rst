@@ -1966,12 +1966,12 @@ MEASURED gives the latest start in a hold at the bound of that start's rate.
 test                   config      what                                            case
 =====================  ==========  ==============================================  =========
 tb_pause_short_10g     bench 10G   bursts of ten BE host frames of 1 to 16 bytes   short
-                                   (one and two beats, every length in turn, the
-                                   MAC pads each to 60), the channels in turn; a
-                                   PAUSE of 16 quanta whose end steps 2 ns over
-                                   two frame periods (134 ns) from the fourth
-                                   frame's predicted start less the bound (67
-                                   PAUSEs); bound 151 ns (150.2 by the terms)
+                                   (one and two beats, lengths drawn afresh each
+                                   burst, the MAC pads each to 60), the channels
+                                   in turn; a PAUSE of 16 quanta whose end steps
+                                   2 ns over two frame periods (134 ns) from the
+                                   fourth frame's predicted start less the bound
+                                   (67 PAUSEs); bound 151 ns (150.2 by the terms)
 tb_pause_short_1g      bench 1G    the same at 1G: 3 quanta, steps of 16 ns over   short
                                    1,344 ns (84 PAUSEs), bound 737 ns
 tb_pause_rate_1g       bench 1G    IC_DUR 10 us; commits swap both channels from   rate
@@ -2007,8 +2007,9 @@ tb_pause_short_10g 5.0 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, 
 starts up to 483.3 ns after the PAUSE end (11 PAUSEs, ending 660 to 990 ns after the swap);
 tb_pause_rate_100m 84.1 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
 Apart from these starts no error: every TT frame inside its launch window, counters equal to
-the model's, no frame lost, duplicated or cut. tb_tx_rate and tb_pause_sweep_10g pass with the
-changed line model.
+the model's, no frame lost, duplicated or cut. With the changed line model and sweep report
+tb_tx_rate, tb_commit_load, tb_sync_loss_launch, tb_tx_pause and tb_pause_sweep_10g pass;
+tb_pause_sweep_1g fails as before (873.5 ns).
 
 With the scheduler's decision gate and the MAC's ahead flag (commits 46855a1, cded8a7, 0aa7847)
 merged on a scratch copy: tb_pause_short_10g passes (120.1 ns worst, 67 PAUSEs with a frame in

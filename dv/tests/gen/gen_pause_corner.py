@@ -60,7 +60,7 @@ def gen_pause_short(rate):
     t, index = 2000, 0
     for k, off in enumerate(offsets):
         ch = k % 2  # the channels take turns, half a trial apart
-        rng.shuffle(lengths)  # every length in turn, one- and two-beat frames mixed
+        rng.shuffle(lengths)  # ten of the 16 lengths a burst, one- and two-beat frames mixed
         for i in range(frames):
             c.host_frame("be", 1 << ch, t + i, short_frame(lengths[i], index, rng))
             index += 1
