@@ -2001,26 +2001,27 @@ padded frame, the old frame's wire time), not from the design. The rate cases se
 the swap), so its quanta and the bound are both of the new rate.
 
 Runs (seeds of the make fragment, CPU s of the run, the bench build shared). On this design:
-tb_pause_short_10g 5.0 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, the latest
-272.7 ns after the PAUSE end; tb_pause_short_1g 19.7 s fails: 98 starts in all 84 PAUSEs, up to
-1,517.4 ns; tb_pause_rate_1g 66.3 s fails: a 10G BE frame decided behind the 1G frame's stream
+tb_pause_short_10g 3.8 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, the latest
+272.7 ns after the PAUSE end; tb_pause_short_1g 17.3 s fails: 98 starts in all 84 PAUSEs, up to
+1,517.4 ns; tb_pause_rate_1g 55.6 s fails: a 10G BE frame decided behind the 1G frame's stream
 starts up to 483.3 ns after the PAUSE end (11 PAUSEs, ending 660 to 990 ns after the swap);
-tb_pause_rate_100m 84.1 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
+tb_pause_rate_100m 73.2 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
 Apart from these starts no error: every TT frame inside its launch window, counters equal to
-the model's, no frame lost, duplicated or cut. With the changed line model and sweep report
-tb_tx_rate, tb_commit_load, tb_sync_loss_launch, tb_tx_pause and tb_pause_sweep_10g pass;
-tb_pause_sweep_1g fails as before (873.5 ns).
+the model's, no frame lost, duplicated or cut. With the changed line model and sweep report,
+on the design before the TRANSITION, oversize and transmit-queue mends: tb_tx_rate,
+tb_commit_load, tb_sync_loss_launch, tb_tx_pause and tb_pause_sweep_10g pass, tb_pause_sweep_1g
+fails as listed; on this design tb_tx_rate and tb_sync_loss_launch pass again.
 
 With the scheduler's decision gate and the MAC's ahead flag (commits 46855a1, cded8a7, 0aa7847)
 merged on a scratch copy: tb_pause_short_10g passes (120.1 ns worst, 67 PAUSEs with a frame in
 progress), tb_pause_short_1g passes (666.0 ns, 81 of 84), tb_pause_rate_1g passes (88.1 ns, 9
-of 60). tb_pause_rate_100m (65.8 s) fails: with PAUSE ends 3,060 to 3,510 ns after the swap a
+of 60). tb_pause_rate_100m (55.6 s) fails: with PAUSE ends 3,060 to 3,510 ns after the swap a
 10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 PAUSEs), nothing else. The excess
 (up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists with the gate
 (the first frame at the new rate waits for the old adapter to take the idle end of the last
-IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep did not show that limit's
-136 ns. Not run: the flight configuration, short frames at 100M, a commit from 10G to a slower
-rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed adapter).
+IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep did not show
+that limit's 136 ns. Not run: the flight configuration, short frames at 100M, a commit from 10G
+to a slower rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed adapter).
 
 Mutants
 -------
