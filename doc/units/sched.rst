@@ -36,7 +36,8 @@ km_sch_proj    guards, line_now and line_free, projected ends, fits, held head d
 km_sch_preempt tracked lower frame, abort trigger with the stream lead, restart marks, hold of
                lower starts until an aborted frame is back at its queue's head
 km_sch_cmt     start of the armed commit's target cycle, stepped up one cycle per clock
-km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]
+km_sch_launch  launch queue: one step per held frame at dispatch − launch_comp[rate]; the
+               last one's release from the PHY hold
 km_sch_late    TT frames in flight with dispatch + bound, compared with the MAC's start of frame
 km_sch_tx      frame start and stream: read command, buffer or PCF beats to the MAC with meta
 km_sch_hol     head-of-line timers per lower queue [T8]
@@ -119,8 +120,19 @@ a newly fetched entry only holds a held head back for two cycles, until ``held_b
      a RESERVE head also once no minimum frame (84 bytes) fits before it, and only when no
      lower frame fits; SHUFFLE, PREEMPT and PCF heads go ahead of lower frames when due
 2    a lower head over HOL_TIMEOUT: read command with drop, counted ``hol_drop`` [T8]
-3    RC0 > RC1 > RC2 > RC3 > BE (not while paused), each only if it fits
+3    RC0 > RC1 > RC2 > RC3 > BE (not while paused), each only if it fits, and only while
+     the gate below is open
 ==== ==================================================================================
+
+Gate on lower frames (row 3; HOL drops and held frames are not gated): the MAC reports
+``txm_sch_ahead_ok_i`` (every frame it accepted started, none at a rate other than the port's,
+at most 64 line bytes held or still to frame, ``units/mac.rst``), and the last held frame has
+left the PHY hold: ``now >=`` its launch (TT: dispatch; PCF: ``launch``) ``+ T/2 + 1 ns`` (5, 5,
+21 ns), the launch error bound, kept by ``km_sch_launch``. So a lower frame reaches the pins
+within the decision-to-/S/ bound of ``units/mac.rst`` (114 / 704 / 7,040 ns behind a frame),
+which the PAUSE and RC priority figures rest on. The gate is outside the fit, so a RESERVE head
+still waits while a lower frame fits and the gate holds it; the fit is judged again every cycle.
+It moves no guard and is no settle source.
 
 So a held frame never holds an idle line long before its dispatch: until it is due the line
 stays open for lower frames that arrive (a PCF slot or a TT frame staged ``lead`` early waits
@@ -319,6 +331,9 @@ Limits:
   beat per cycle (0.96 measured for the reader); a slower reader makes a PREEMPT frame late.
 - The cut rule idles the line for up to about 0.3 ns per byte of the waiting frame plus the
   tail before a PREEMPT dispatch (about 650 ns for a 1,514-byte frame at 10 Gbit/s).
+- At 10G a lower frame after a held frame of under about 102 line bytes (length up to about
+  78), decided only once the held frame has left the PHY hold (then 77 ns to its /S/ on an
+  idle line), follows it with 10 to 21 ns of idle line. None at 1G and 100M.
 - While armed, a cycle-length change (``ic_dur``, ``cc_log2``) is not followed until the next
   cycle start; targets more than 2^38 ns ahead are not limited.
 
@@ -375,7 +390,9 @@ past an armed commit boundary, no held frame pushed while a minimum frame still 
 (on the projection its due and no-fit flags came from, two cycles before the push),
 the commit boundary never after the true one (by multiply, checker only), an abort only for a
 tracked frame at the MAC, once, one start per decision, a lower start on a head unchanged for
-6 cycles, an aborted frame the next of its queue on the line, output FIFO and credits of the shaper;
+6 cycles, an aborted frame the next of its queue on the line, a lower frame decided only with
+the MAC's gate set, no held frame waiting for its launch step and the last held frame's launch +
+T/2 + 1 ns passed, output FIFO and credits of the shaper;
 a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
 still ahead when it is pushed and stepped in the first cycle its time is reached, and the tc
 bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``; the next IN counted

@@ -17,6 +17,7 @@ module km_sch_launch
     input logic held_sop_i,
     input logic sop_lane4_i,
     output logic room_o,
+    output logic hold_o,  // the last frame pushed may still wait in the PHY hold
     output logic step_o,  // a launch step this cycle
     output logic step_early_o,  // that step was brought forward for a lane-4 /S/
     output logic [NUM_ADAPTER-1:0][LAUNCH_W-1:0] gray_o
@@ -146,5 +147,24 @@ module km_sch_launch
   end
 
   assign gray_o = gray_q;
+
+  // Its /S/ has left the hold by its launch time plus the launch error; frames launch in push
+  // order, so the last one pushed is the last to leave.
+  logic  hold_q;
+  tcmp_t release_t_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q      <= 1'b0;
+      release_t_q <= '0;
+    end else if (push_i) begin
+      hold_q      <= 1'b1;
+      release_t_q <= push_t_i + tcmp_t'(LAUNCH_SPREAD_NS[push_rate_i]);
+    end else if (hold_q && t_ge(now_i, release_t_q)) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  assign hold_o = hold_q;
 
 endmodule

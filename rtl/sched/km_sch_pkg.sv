@@ -26,6 +26,9 @@ package km_sch_pkg;
   // Launch-error bound in silicon (spec, launch): a TT frame starting later than dispatch + this
   // is counted late. 100M, 1G, 10G.
   localparam logic [NUM_RATE-1:0][LAT_W-1:0] LAUNCH_BOUND_NS = {LAT_W'(48), LAT_W'(24), LAT_W'(16)};
+  // Launch error in silicon, T / 2 + 1 ns rounded up (units/sched.rst, launch): a held frame's /S/
+  // has left the PHY hold by its launch time + this. 100M, 1G, 10G.
+  localparam logic [NUM_RATE-1:0][LAT_W-1:0] LAUNCH_SPREAD_NS = {LAT_W'(21), LAT_W'(5), LAT_W'(5)};
   // Abort trigger margins: on the trigger itself, and for the restart of the stream (discard).
   localparam int ABORT_EARLY_NS = 16;
   localparam int STREAM_LAT_NS = 16;

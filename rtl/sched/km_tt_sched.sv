@@ -44,6 +44,7 @@ module km_tt_sched
     input  logic                                           txm_sch_paused_i,
     input  logic                                           txm_sch_held_sop_i,  // held /S/ formed
     input  logic                                           txm_sch_sop_lane4_i,  // ... on lane 4
+    input  logic                                           txm_sch_ahead_ok_i,  // MAC near empty
     input  logic                                           txm_all_done_vld_i,
     /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
@@ -523,10 +524,19 @@ module km_tt_sched
     end
   end
 
-  assign decide   = tx_idle && settled;
-  assign go_held  = decide && held_ready && held_go;
-  assign go_drop  = decide && !go_held && (hol_drop_ok != '0);
-  assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0);
+  // A lower frame is decided only while little is ahead of it, so it reaches the pins within the
+  // decision-to-/S/ bound (units/mac.rst): the MAC holds at most AHEAD_MAX line bytes and has
+  // started every frame, and the last held frame has left the PHY hold. Not part of lower_ok, so
+  // a RESERVE head still waits for a lower frame that fits.
+  logic held_hold;  // a held frame pushed may still wait for its launch in the PHY
+  logic lower_room;
+
+  assign lower_room = txm_sch_ahead_ok_i && !held_hold;
+
+  assign decide = tx_idle && settled;
+  assign go_held = decide && held_ready && held_go;
+  assign go_drop = decide && !go_held && (hol_drop_ok != '0);
+  assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0) && lower_room;
 
   // ---------------------------------------------------------------- launch [T1]
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker: one step per held frame
@@ -551,6 +561,7 @@ module km_tt_sched
       .held_sop_i   (txm_sch_held_sop_i),
       .sop_lane4_i  (txm_sch_sop_lane4_i),
       .room_o       (launch_room),
+      .hold_o       (held_hold),
       .step_o       (launch_step),
       .step_early_o (launch_early),
       .gray_o       (sch_phy_launch_gray_o)

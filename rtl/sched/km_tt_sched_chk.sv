@@ -61,7 +61,9 @@ module km_tt_sched_chk
     input km_cell_t                          done_head,
     input logic       [   LOWER_W-1:0]       done_idx,
     input logic                              lower_sop,
-    input km_cell_t                          sop_head
+    input km_cell_t                          sop_head,
+    input logic                              txm_sch_ahead_ok_i,
+    input logic                              launch_pending        // a held frame not yet stepped
 );
 
   localparam int CNT_W = 16;
@@ -424,6 +426,41 @@ module km_tt_sched_chk
     lower_sop && requeued_q[start_idx_q] |-> sop_head == requeued_head_q[start_idx_q])
   else $error("km_tt_sched: a lower frame went ahead of the aborted frame of its queue");
 
+  // A lower frame is decided only with little ahead of it (units/mac.rst, PAUSE and priority
+  // reaction): the MAC's bound, and the last held frame out of the PHY hold, its launch time plus
+  // the launch error T / 2 + 1 ns.
+  localparam logic [NUM_RATE-1:0][7:0] RELEASE_NS = {8'd21, 8'd5, 8'd5};  // 100M, 1G, 10G
+
+  logic  release_vld_q;
+  tcmp_t release_t_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_vld_q <= 1'b0;
+      release_t_q   <= '0;
+    end else if (go_held) begin
+      release_vld_q <= 1'b1;
+      release_t_q   <= launch_t + tcmp_t'(RELEASE_NS[held_rate]);
+    end
+  end
+
+  a_lower_mac_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) go_lower |-> txm_sch_ahead_ok_i)
+  else $error("km_tt_sched: lower frame decided while the MAC holds more than its bound");
+
+  a_lower_launched :
+  assert property (@(posedge clk) disable iff (!rst_n) go_lower |-> !launch_pending)
+  else $error("km_tt_sched: lower frame decided while a held frame waits for its launch step");
+
+  a_lower_released :
+  assert property (@(posedge clk) disable iff (!rst_n) go_lower && release_vld_q |-> t_ge(
+      now, release_t_q
+  ))
+  else $error("km_tt_sched: lower frame decided before the last held frame left the PHY hold");
+
+  c_lower_gated :
+  cover property (@(posedge clk) disable iff (!rst_n) go_lower && $past(!txm_sch_ahead_ok_i));
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_txm_abort_o);
   c_drop :
@@ -486,5 +523,7 @@ bind km_tt_sched km_tt_sched_chk u_chk (
     .done_head          (txm_all_done_i.head),
     .done_idx           (done_idx),
     .lower_sop          (lower_sop),
-    .sop_head           (buf_sch_meta_i.head)
+    .sop_head           (buf_sch_meta_i.head),
+    .txm_sch_ahead_ok_i (txm_sch_ahead_ok_i),
+    .launch_pending     (u_launch.not_empty)
 );

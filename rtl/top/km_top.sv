@@ -543,6 +543,7 @@ module km_top
       .txm_sch_paused_i       (txm_sch_paused[c]),
       .txm_sch_held_sop_i     (txm_sch_held_sop[c]),
       .txm_sch_sop_lane4_i    (txm_sch_sop_lane4[c]),
+      .txm_sch_ahead_ok_i     (1'b1),  // open until the MAC reports it
       .txm_all_done_vld_i     (txm_all_done_vld[c]),
       .txm_all_done_i         (txm_all_done[c]),
       .phy_sch_fill_i         (phy_sch_fill[c]),

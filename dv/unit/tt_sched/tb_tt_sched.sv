@@ -312,6 +312,7 @@ module tb_tt_sched;
       .sch_txm_abort_o        (txm_abort),
       .txm_sch_held_sop_i     (held_sop),
       .txm_sch_sop_lane4_i    (sop_lane4),
+      .txm_sch_ahead_ok_i     (1'b1),  // no MAC fill model here
       .txm_sch_paused_i       (paused),
       .txm_all_done_vld_i     (done_vld),
       .txm_all_done_i         (done),
