@@ -23,6 +23,7 @@ km_tx_mac_done     frame records (framing end to /T/), start time, done and even
 km_tx_mac_pack     writes chunks of up to 8 bytes at any lane of a 16-lane window, emits full
                    words into the output register
 km_tx_mac_pause    PAUSE timer
+km_tx_mac_ahead    line bytes held or still to frame, the scheduler's decision gate
 =================  ==========================================================================
 
 ``km_crc32_64`` (both MACs and the commit image check) takes 1 to 8 bytes a cycle through one
@@ -88,6 +89,8 @@ txm_sta_evt_o           tx with tx_octets (destination through FCS, pad included
 txm_sch_paused_o        PAUSE timer running, from the cycle after the load
 txm_sch_held_sop_o      one cycle per held frame, in send order, when its PRE chunk is formed;
                         ``txm_sch_sop_lane4_o`` beside it: that /S/ is on lane 4
+txm_sch_ahead_ok_o      every accepted frame started and at most 64 line bytes held or still to
+                        frame (decision gate, below); registered
 txm_sta_diag_sent_o     with done, for a frame sent (not aborted) whose source is the station
                         address, Ethertype 0x88B5 and first payload byte 1: the diagnostic frame
 ======================  =====================================================================
@@ -117,11 +120,10 @@ PAUSE end at the pins to the /T/ word at the MAC   11+6.4+6.4 /      SFD latency
                                                    13+8 / 85+40 ns   below) + one PHY cycle
                                                                      (+ one word, lane-4 /S/)
 PAUSE pulse, timer load, paused register           6 cycles, 12 ns   4 after /T/, 1, 1
-decision to /S/ at the pins, behind a frame        136 / 81 / 81     skid 2 beats, chunk,
-(stream idle, its tail still buffered)             bytes + 7 pad     packer 2 words, word reg,
-                                                   = 114 / 704 /     PHY FIFO (8 words / 8
-                                                   7,040 ns          bytes + gearbox word),
-                                                                     adapter, FCS, IFG
+decision to /S/ at the pins, behind a frame        136 / 81 / 81     MAC at most 64 (gate,
+(stream idle, its tail still buffered)             bytes + 7 pad     below), PHY FIFO (8
+                                                   = 114 / 704 /     words / 8 bytes +
+                                                   7,040 ns          gearbox word), adapter
 decision to /S/, idle line                         77 / 131 /        read 48 ns, 3 cycles,
                                                    715 ns            2.5 PHY cycles + 1 ns, pad
 **last BE start after the PAUSE end**              151 / 737 /       sum of the first three
@@ -137,8 +139,41 @@ over                                               (2 NUM_VL + 2v)   cycles, one
                                                                      1,290 / 7,626 ns
 =================================================  ================  =========================
 
+Decision gate. The scheduler decides a lower-class frame only while ``txm_sch_ahead_ok_o`` is
+set and no held frame is still in the PHY hold (``units/sched.rst``, decision). The flag
+(``km_tx_mac_ahead``) means: every frame accepted has its PRE chunk formed, nothing in the MAC
+is at a rate other than the port rate (old-rate words would hold up its one output at the old
+rate after a rate change; the idle end of an IFG left in the packer between frames excepted),
+and the MAC holds or has still to frame at most 64 line bytes, the 64 the table counts (skid
+16, chunk 8, packer 16, word 8, FCS 4, IFG 12):
+
+=====================  ==============================================================
+term                   line bytes
+=====================  ==============================================================
+word register          8 when valid
+packer                 its fill
+chunk register         skip + n when valid
+rest of the frame      DATA, PAD: max(len, 60) − framed + 16; TAIL1: 16; TAIL2: the
+                       IDLE chunk
+=====================  ==============================================================
+
+The sum is registered, then compared, so the flag is two cycles old; without a new frame the
+count only falls. A sop accepted clears the flag from the next cycle, the first in which the
+scheduler's stream can be idle, and a PRE formed keeps it clear one more, until that frame's
+rest is in the sum. A port-rate change reaches the flag two cycles late, inside the scheduler's
+settle. A short frame, whose pad the MAC makes after the stream has ended, thus holds the next
+decision until its pad is framed.
+
+Line time. The flag reopens with at least 57 bytes still in the MAC: 456 / 4,560 ns of line at
+1G / 100M, far above the next frame's decision to sop at the MAC. At 10G it is 46 ns, plus the
+PHY FIFO's 64 bytes whenever the MAC is backpressured. Without backpressure, back-to-back minimum
+frames (84 line bytes, 67.2 ns, at any length up to 64 bytes) keep the line full while decision
+to sop stays under about 49 ns; the bench measured 22 to 36 ns (one channel loaded).
+
 The testbench holds BE starts and priority to these figures, priority with v taken as 0
-(``dv/tb/km_tb_txchk.c``).
+(``dv/tb/km_tb_txchk.c``): tb_tx_pause and tb_tx_pause_station check BE starts against the
+PAUSE figures, tb_rc_prio priority. No make target measures the decision-to-/S/ terms
+themselves.
 
 Receive
 -------
@@ -236,7 +271,7 @@ at one word per cycle, /S/ on either lane, are handled without loss.
 Checks
 ------
 
-Bound checkers ``km_tx_mac_chk`` and ``km_rx_mac_chk`` (concurrent SVA):
+Bound checkers ``km_tx_mac_chk``, ``km_tx_mac_ahead_chk`` and ``km_rx_mac_chk`` (concurrent SVA):
 
 - transmit: output and input valid/ready stability, empty only at eop, held word has /S/ on
   lane 0 (10G: lane 0 or 4), a lane-4 report only with a held start, 10G /S/ on lanes 0 and 4
@@ -244,7 +279,8 @@ Bound checkers ``km_tx_mac_chk`` and ``km_rx_mac_chk`` (concurrent SVA):
   /S/ only between frames, rate constant inside a frame, a done only for an accepted sop, at
   most 4 frames outstanding, a pending abort aims at a frame in flight, a held frame is never
   cut, skid and record queues never over- or underflow, packer fill bounds, PAUSE load and
-  clear.
+  clear; the decision gate set only while the unpipelined count is at most 64 and no accepted
+  frame waits for its PRE, and no frame framed past its length.
 - receive: sop and eop alternate, empty and flags only at eop, frame length bound, stamp queue
   never over- or underflows, one beat per cycle from the checker, every verdict reported, PAUSE
   pulse beside its event, octets only with rx, an oversize frame's event once and before the next
@@ -256,5 +292,8 @@ Known limits
 - Lane-4 frames at 10G deliver their end one XGMII word (or one quiet core cycle) later.
 - After /S/ inside a frame, a bad preamble of the new frame is flagged on that frame instead of
   dropping it.
+- Right after a port-rate change, the first frame at the new rate waits for the old adapter to
+  take the idle end of the last IFG from the packer: up to that adapter's content, 58 / 136 /
+  1,360 ns from 10G / 1G / 100M, on top of the decision-to-/S/ figure.
 - The DIC deficit is kept across idle periods; it only ever shortens a gap after the line was
   already idle longer, which is safe.

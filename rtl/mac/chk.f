@@ -1,2 +1,3 @@
 rtl/mac/km_tx_mac_chk.sv
+rtl/mac/km_tx_mac_ahead_chk.sv
 rtl/mac/km_rx_mac_chk.sv

@@ -15,11 +15,22 @@ package km_mac_pkg;
   localparam int IFG_AFTER_T = IFG_BYTES - 1;  // /T/ counts as the first IFG byte
   localparam int DIC_MAX = 3;  // deficit idle count range 0..3 (802.3 clause 46)
   localparam int DIC_W = 2;
+  // line bytes the MAC may still hold, framed or to frame, when it lets a lower-class frame be
+  // decided: skid 16, chunk 8, packer 16, word 8, FCS 4, IFG 12 (units/mac.rst)
+  localparam int AHEAD_MAX = 64;
 
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;  // register after data plus a good FCS
 
   // ---------------------------------------------------------------- transmit
+  typedef enum logic [2:0] {
+    FR_IDLE  = 3'd0,  // waiting for a sop
+    FR_DATA  = 3'd1,  // frame beats
+    FR_PAD   = 3'd2,  // zero pad up to 60 bytes
+    FR_TAIL1 = 3'd3,  // FCS and /T/
+    FR_TAIL2 = 3'd4   // rest of the IFG
+  } km_txfr_e;
+
   typedef struct packed {
     logic       hold;  // /S/ lane of a launch-held frame
     logic       sof;   // /S/ lane

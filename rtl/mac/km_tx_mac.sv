@@ -18,6 +18,7 @@ module km_tx_mac
     output logic         txm_sch_paused_o,
     output logic         txm_sch_held_sop_o,   // a held frame's /S/ chunk formed
     output logic         txm_sch_sop_lane4_o,  // with it: that /S/ is on lane 4
+    output logic         txm_sch_ahead_ok_o,   // a lower-class frame may be decided
     // PAUSE from the receive MAC of the same port
     input  logic         rxm_txm_pause_vld_i,
     input  km_pause_t    rxm_txm_pause_i,
@@ -49,14 +50,6 @@ module km_tx_mac
   localparam int FRAME_CNT_W = 3;  // frames from sop accepted to framing end: at most 3
   localparam int TAIL1_IDLES = LANES - FCS_BYTES - 1;  // FCS, /T/, idles
   localparam int ABORT_IDLES = LANES - 2;  // /E/, /T/, idles
-
-  typedef enum logic [2:0] {
-    FR_IDLE  = 3'd0,  // waiting for a sop
-    FR_DATA  = 3'd1,  // frame beats
-    FR_PAD   = 3'd2,  // zero pad up to 60 bytes
-    FR_TAIL1 = 3'd3,  // FCS and /T/
-    FR_TAIL2 = 3'd4   // rest of the IFG
-  } fr_state_e;
 
   typedef struct packed {
     km_beat_t   beat;
@@ -99,8 +92,8 @@ module km_tx_mac
   end
 
   // ---------------------------------------------------------------- framer
-  fr_state_e fr_state_q;
-  fr_state_e fr_state_nxt;
+  km_txfr_e fr_state_q;
+  km_txfr_e fr_state_nxt;
   /* verilator lint_off UNUSEDSIGNAL */  // vl is not reported
   km_txmeta_t meta_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -530,6 +523,8 @@ module km_tx_mac
   // ---------------------------------------------------------------- packer and output
   logic word_vld;
   km_txword_t word;
+  logic [PACK_FILL_W-1:0] pack_fill;
+  km_rate_e pack_rate;
 
   km_tx_mac_pack u_pack (
       .clk         (clk),
@@ -539,12 +534,37 @@ module km_tx_mac
       .chunk_take_o(chunk_take),
       .word_vld_o  (word_vld),
       .word_rdy_i  (phy_txm_rdy_i),
-      .word_o      (word)
+      .word_o      (word),
+      .fill_o      (pack_fill),
+      .rate_o      (pack_rate)
   );
 
   assign txm_phy_vld_o   = word_vld;
   assign txm_phy_xgmii_o = word.word;
   assign txm_phy_rate_o  = word.rate;
+
+  // ---------------------------------------------------------------- bytes ahead of a new frame
+  km_tx_mac_ahead u_ahead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rate_i      (host_txm_rate_i),
+      .sop_acc_i   (sop_acc),
+      .pre_load_i  (meta_load),
+      .fr_state_i  (fr_state_q),
+      .count_i     (count_q),
+      .len_i       (meta_q.len),
+      .frame_rate_i(meta_q.rate),
+      .tail2_len_i (tail2_len_q),
+      .chunk_vld_i (chunk_vld_q),
+      .chunk_skip_i(chunk_q.skip),
+      .chunk_n_i   (chunk_q.n),
+      .chunk_rate_i(chunk_q.rate),
+      .pack_fill_i (pack_fill),
+      .pack_rate_i (pack_rate),
+      .word_vld_i  (word_vld),
+      .word_rate_i (word.rate),
+      .ahead_ok_o  (txm_sch_ahead_ok_o)
+  );
 
   // ---------------------------------------------------------------- frame records and done
   km_tx_mac_done u_done (

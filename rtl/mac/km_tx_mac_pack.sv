@@ -4,14 +4,16 @@ module km_tx_mac_pack
   import km_pkg::*;
   import km_mac_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  logic        chunk_vld_i,
-    input  km_txchunk_t chunk_i,
-    output logic        chunk_take_o,
-    output logic        word_vld_o,
-    input  logic        word_rdy_i,
-    output km_txword_t  word_o
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          chunk_vld_i,
+    input  km_txchunk_t                   chunk_i,
+    output logic                          chunk_take_o,
+    output logic                          word_vld_o,
+    input  logic                          word_rdy_i,
+    output km_txword_t                    word_o,
+    output logic        [PACK_FILL_W-1:0] fill_o,        // lanes in the window
+    output km_rate_e                      rate_o         // their rate
 );
 
   km_txlane_t [PACK_LANES-1:0] win_q;
@@ -136,5 +138,7 @@ module km_tx_mac_pack
 
   assign word_vld_o = word_vld_q;
   assign word_o = word_q;
+  assign fill_o = fill_q;
+  assign rate_o = rate_q;
 
 endmodule

@@ -200,6 +200,7 @@ module km_top
   logic            [NUM_CH-1:0]        txm_sch_paused;
   logic            [NUM_CH-1:0]        txm_sch_held_sop;
   logic            [NUM_CH-1:0]        txm_sch_sop_lane4;
+  logic            [NUM_CH-1:0]        txm_sch_ahead_ok;
   logic            [NUM_CH-1:0]        txm_all_done_vld;
   km_txdone_t      [NUM_CH-1:0]        txm_all_done;
   logic            [NUM_CH-1:0]        rxm_txm_pause_vld;
@@ -543,7 +544,7 @@ module km_top
       .txm_sch_paused_i       (txm_sch_paused[c]),
       .txm_sch_held_sop_i     (txm_sch_held_sop[c]),
       .txm_sch_sop_lane4_i    (txm_sch_sop_lane4[c]),
-      .txm_sch_ahead_ok_i     (1'b1),  // open until the MAC reports it
+      .txm_sch_ahead_ok_i     (txm_sch_ahead_ok[c]),
       .txm_all_done_vld_i     (txm_all_done_vld[c]),
       .txm_all_done_i         (txm_all_done[c]),
       .phy_sch_fill_i         (phy_sch_fill[c]),
@@ -568,6 +569,7 @@ module km_top
       .txm_sch_paused_o   (txm_sch_paused[c]),
       .txm_sch_held_sop_o (txm_sch_held_sop[c]),
       .txm_sch_sop_lane4_o(txm_sch_sop_lane4[c]),
+      .txm_sch_ahead_ok_o (txm_sch_ahead_ok[c]),
       .rxm_txm_pause_vld_i(rxm_txm_pause_vld[c]),
       .rxm_txm_pause_i    (rxm_txm_pause[c]),
       .txm_all_done_vld_o (txm_all_done_vld[c]),
