@@ -803,3 +803,54 @@ the plan only.
      - Hide start after an aborted done: one cycle late if registered again.
      - Not registered again: the hide is the OR over the done FIFO's live entries, from d+1.
      - a_abort_hides
+
+Lower-class decision gate
+-------------------------
+
+The gate on lower-class decisions (``units/mac.rst``, decision gate; ``units/sched.rst``,
+decision) was reviewed before it was built, by two reviewers working cases through the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 44 26 18
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - G1
+     - M
+     - Without a gate, a lower frame is decided as soon as the stream to the MAC is idle. A short
+       frame, whose pad the MAC makes after the stream has ended, or a frame behind a held frame
+       still waiting for its launch, puts more than the documented 81 bytes (136 at 10G) ahead:
+       830 ns decision to /S/ at 1G with 18- to 40-byte BE frames back to back, against 704.
+     - Lower frames are decided only while the MAC holds at most 64 line bytes, every frame it
+       accepted is started, and the last held frame is past its launch + T/2 + 1 ns.
+     - km_tx_mac_ahead_chk, km_tt_sched_chk (every top-level test); no test of the figure yet
+   * - G2
+     - M
+     - A one-beat frame: its sop is accepted in cycle c and the stream is idle at c+1. A flag
+       two cycles old would still show the MAC before that frame, and the next frame would be
+       decided behind a whole frame (1,376 ns at 1G).
+     - None needed: the accept goes straight into the flag register, which is low at c+1. The
+       plan's latency statement was corrected.
+     - km_tx_mac_ahead_chk (a_ahead_closes, a_ahead_started on live state)
+   * - G3
+     - M
+     - Port-rate change with an old-bank held frame crossing the boundary at 1G: a 10G lower
+       frame decided behind its last 64 bytes waits for them at 8 ns a byte in the MAC's one
+       output, 400 to 540 ns against 114.
+     - The flag is also low while the MAC holds anything at a rate other than the port rate,
+       except the idle end of an IFG left in the packer between frames (counting it held lower
+       frames off until the next held frame). The first new-rate frame may still wait for the
+       old adapter to take that word: up to 58 / 136 / 1,360 ns (listed in ``units/mac.rst``).
+     - km_tx_mac_ahead_chk (a_ahead_one_rate) in tb_tx_rate, tb_commit_load; no directed test
+   * - G4
+     - m
+     - Throughput claim: "at 10G the MAC holds more than 64 only under backpressure" is false.
+       Every PRE puts a whole frame into the count.
+     - Restated: back-to-back minimum frames need decision to sop under about 49 ns. Private
+       runs at 10G with 18- and 64-byte frames gave 22 ns and the same frame times as without
+       the gate.
+     - tb_tx_tt_10g, tb_commit_load (line load figures)
