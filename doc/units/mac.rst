@@ -172,8 +172,10 @@ to sop stays under about 49 ns; the bench measured 22 to 36 ns (one channel load
 
 The testbench holds BE starts and priority to these figures, priority with v taken as 0
 (``dv/tb/km_tb_txchk.c``): tb_tx_pause and tb_tx_pause_station check BE starts against the
-PAUSE figures, tb_rc_prio priority. No make target measures the decision-to-/S/ terms
-themselves.
+PAUSE figures, tb_rc_prio priority. tb_pause_sweep_10g, _1g and _100m (seeds 103, 101, 102)
+measure the last BE start after a swept PAUSE: 102.2 / 564.1 / 5,029.7 ns against 151 / 737 /
+7,177 (run on this design merged with those tests). No make target measures the
+decision-to-/S/ terms themselves.
 
 Receive
 -------
