@@ -46,8 +46,8 @@ module km_tx_mac_ahead
     end
   end
 
-  // A frame accepted now closes the flag at once; a PRE formed keeps it closed until its rest is
-  // in stage 1.
+  // A frame accepted this cycle clears the flag from the next, the first in which the scheduler's
+  // stream can be idle; a PRE formed keeps it clear until that frame's rest is in stage 1.
   assign waiting = (wait_cnt_q != '0) || sop_acc_i || pre_d_q;
 
   // ---------------------------------------------------------------- stage 1: rest and near terms
