@@ -254,6 +254,15 @@ Weaknesses
   unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g, tb_preempt_order). The hold
   rests on the buffer hiding the queue from the cycle after the done, across two units; a
   tracked aborted frame whose done never came would hold that channel's lower frames.
+* RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" gives 586 ns for
+  VL 63 in the bench, where 605 ns was measured; likely cause, not traced: km_rc_shaper reads a
+  VL again when no output credit is left, so a pass runs past 2 NUM_VL cycles. Flight's
+  measured 8,172 ns for VL 1023 is within its 8,266 ns. The testbench's priority check
+  (``dv/tb/km_tb_txchk.c``) uses the v = 0 figure for every VL, so a late decision of a high VL
+  within the row would fail it, and one past the row is caught.
+* The C model paces an RC VL by its BAG alone; the shaper sends at most one frame of a VL per
+  pass (2 NUM_VL cycles, 4.1 us in flight). A case that offers one VL faster than that sees
+  shaper drops the model does not expect (tb_chen_settle_flight's case is kept below that rate).
 * File length: km_top.sv (635, with the shared VL table) and km_buf_mgr.sv (610) have more lines
   that are neither blank nor comment (ports and instances included) than the house limit of
   about 600 lines of logic. Not split yet. km_host_commit.sv is split (518 and 242 in
