@@ -820,7 +820,7 @@ decision) was reviewed before it was built, by two reviewers working cases throu
      - failing case
      - fix
      - covered by
-   * - G1
+   * - P1
      - M
      - Without a gate, a lower frame is decided as soon as the stream to the MAC is idle. A short
        frame, whose pad the MAC makes after the stream has ended, or a frame behind a held frame
@@ -828,16 +828,18 @@ decision) was reviewed before it was built, by two reviewers working cases throu
        830 ns decision to /S/ at 1G with 18- to 40-byte BE frames back to back, against 704.
      - Lower frames are decided only while the MAC holds at most 64 line bytes, every frame it
        accepted is started, and the last held frame is past its launch + T/2 + 1 ns.
-     - km_tx_mac_ahead_chk, km_tt_sched_chk (every top-level test); no test of the figure yet
-   * - G2
+     - tb_pause_sweep_10g, tb_pause_sweep_1g, tb_pause_sweep_100m (padded frames in the burst);
+       km_tx_mac_ahead_chk, km_tt_sched_chk in every top-level test
+   * - P2
      - M
      - A one-beat frame: its sop is accepted in cycle c and the stream is idle at c+1. A flag
        two cycles old would still show the MAC before that frame, and the next frame would be
        decided behind a whole frame (1,376 ns at 1G).
      - None needed: the accept goes straight into the flag register, which is low at c+1. The
        plan's latency statement was corrected.
-     - km_tx_mac_ahead_chk (a_ahead_closes, a_ahead_started on live state)
-   * - G3
+     - tb_pause_short_10g, tb_pause_short_1g (one- and two-beat BE frames); km_tx_mac_ahead_chk
+       (a_ahead_closes, a_ahead_started on live state)
+   * - P3
      - M
      - Port-rate change with an old-bank held frame crossing the boundary at 1G: a 10G lower
        frame decided behind its last 64 bytes waits for them at 8 ns a byte in the MAC's one
@@ -846,8 +848,9 @@ decision) was reviewed before it was built, by two reviewers working cases throu
        except the idle end of an IFG left in the packer between frames (counting it held lower
        frames off until the next held frame). The first new-rate frame may still wait for the
        old adapter to take that word: up to 58 / 136 / 1,360 ns (listed in ``units/mac.rst``).
-     - km_tx_mac_ahead_chk (a_ahead_one_rate) in tb_tx_rate, tb_commit_load; no directed test
-   * - G4
+     - tb_pause_rate_1g (passes), tb_pause_rate_100m (fails: 634 ns against 151, listed);
+       km_tx_mac_ahead_chk (a_ahead_one_rate) in tb_tx_rate, tb_commit_load
+   * - P4
      - m
      - Throughput claim: "at 10G the MAC holds more than 64 only under backpressure" is false.
        Every PRE puts a whole frame into the count.

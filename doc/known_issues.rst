@@ -11,22 +11,12 @@ Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the f
 the run must show: they run in ``make test`` and such a failure is reported as known, not
 counted. Any other failure of a listed test counts, as does a missing result.
 
-* tb_pause_sweep_1g, tb_pause_sweep_100m (``PAUSE``): a BE frame decided just before the PAUSE
-  is seen, behind a padded 64-byte frame, starts 750-873 ns (1G) and 7,277-8,424 ns (100M) after
-  the PAUSE end, past the 737 and 7,177 ns of the MAC unit's reaction bound; km_tt_sched decides
-  a lower frame whenever the stream to the MAC is idle, whatever the MAC and PHY path still
-  holds. Both pass with the scheduler's decision gate (``txm_sch_ahead_ok``) merged.
-* tb_pause_short_10g, tb_pause_short_1g: BE frames of 1 to 16 bytes back to back are decided as
-  soon as their one or two beats have gone to the MAC, which pads them later, so several are
-  committed ahead of a PAUSE: the last starts up to 272.7 ns (10G) and 1,517.4 ns (1G) after the
-  PAUSE end, against 151 and 737. Pass with the decision gate (commits 46855a1, cded8a7) merged.
-* tb_pause_rate_1g, tb_pause_rate_100m: after a commit from 1G or 100M to 10G a BE frame is
-  decided behind the old bank's TT frame still crossing the boundary and starts up to 483.3 ns
-  (1G) and 3,649.9 ns (100M) after the PAUSE end, against 151. tb_pause_rate_1g passes with the
-  decision gate merged; tb_pause_rate_100m still gives 634.1 ns, within the gate's listed limit
-  (the first new-rate frame waits for the old adapter to take the last IFG's idle end) but not
-  the bound.
-
+* tb_pause_rate_100m (``PAUSE``): after a commit from 100M to 10G, a BE frame starts up to
+  634.1 ns after a PAUSE end, against the MAC unit's 151 ns at 10G. The decision gate holds
+  lower frames while the MAC holds words of another rate, but leaves out the idle end of the
+  last IFG in the packer (counting it held lower frames off until the next held frame); the
+  first new-rate frame then waits for the old adapter to take that word, up to 1,360 ns from
+  100M (``units/mac.rst``). The same case from 1G (tb_pause_rate_1g) passes.
 
 Not built or not run
 --------------------
