@@ -592,17 +592,13 @@ to about 700 ns after Y's start and the empty pop first (cut for the RESERVE ent
 queue (no frame waits in another queue during a trial; the priority check would flag a short
 lower frame that legally fits where Y does not), 100 Mbit/s, the flight configuration.
 
-Results at this writing (seed 91): the test passes on the design before the scheduler's hold and
-the buffer's hide (f66ddda), on that design with commits a3d634f, 38392dd and a8b4ae3 merged,
-and on the merged design (9515f5b): 0 errors, 1,148 RC frames in SN order, TT start error at
-most 4.5 ns over 1,410 TT frames, ch0 cutting 421 long frames and ch1 80 (98 on the first two,
-whose case had the 1G early and missing windows 60 ns later); every sweep has cut and uncut
-trials (10G: 36-60 cut of 76-88, 1G: 7-10 of 15-16). 135 s of CPU, 4 ms of simulated time, on
-the shared machine. The merged design with the hold tied off and ``a_requeued_first`` removed (a
-scratch copy) passes as well, and so does a scratch case on it with the missing variant at 1G
-swept over the whole long frame (75 cuts from 17 to 1,449 bytes, RC1): no trial puts a lower
-decision between a cut frame's stream end and its done, so this test does not show the hold to
-be needed; the hold rests on its assertion.
+Results (seed 91): the test passes with 0 errors, 1,148 RC frames in SN order, TT start error
+at most 4.5 ns over 1,410 TT frames, ch0 cutting 421 long frames and ch1 80; every sweep has
+cut and uncut trials (10G: 36-60 cut of 76-88, 1G: 7-10 of 15-16). 133 s of CPU, 4 ms of
+simulated time. The test does not show the scheduler's hold to be needed: no trial puts a lower
+decision between a cut frame's stream end and its done, and with the hold tied off and
+``a_requeued_first`` removed it passed too, also with the missing variant at 1G swept over the
+whole long frame (a case not in the suite); the hold rests on its assertion.
 
 Receive, synchronization and commit tests
 -----------------------------------------
@@ -1241,15 +1237,14 @@ run ``a_done`` at 815 ns) and a tag that never moves (``l_tag``).
 
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
-with random VL words, 22 of them swapped and ended, 35 failing (CRC, late, sync) and 16 direct
-swaps, 16 target cycle starts that had to swap (seed 23). Since the transition ends at cc_start
-+ TRANSITION whatever the settle, ``a_transition_window`` and ``a_done_at_release`` replace
-``a_transition_end`` and ``a_done_at_end``, which held it until DONE. Five scratch faults were
-caught by ``prove`` before that: no settle wait at the end of the transition (then
-``a_transition_end``), a swap without
-sync or FROZEN (``a_swap_cause``), no swap with sync unless FROZEN (``a_hit_swaps``), arming
-during a settle pass (``a_arm_after_checks``) and the transition timed from local time
-instead of the cycle start (lemma ``l_end``).
+with random VL words (seed 23): 27 commit swaps, each with its TRANSITION end, 25 releases, 36
+failing (CRC, late, sync), 39 direct swaps and 23 target cycle starts that had to swap; a settle
+pass or old-bank entry held DONE past TRANSITION's end for 33,501 cycles. The transition ends at
+cc_start + TRANSITION whatever the settle (``a_transition_window``; the random run catches a
+transition held until DONE) and DONE comes at the release (``a_done_at_release``). One-line
+faults caught by ``prove``: a swap without sync or FROZEN (``a_swap_cause``), no swap with sync
+unless FROZEN (``a_hit_swaps``), arming during a settle pass (``a_arm_after_checks``) and the
+transition timed from local time instead of the cycle start (lemma ``l_end``).
 
 Interpretations
 ---------------
@@ -1457,9 +1452,8 @@ Over-rate run. unit_buf_mgr_overrate (seed 5) drives TT pops at 30-100 % a cycle
 flight per channel, past the specified pop rate, where a settle may exceed SETTLE_MAX; it runs
 with ``+km_settle_cycles_off``, which turns off ``a_settle_cycles`` alone (a plusarg of
 ``km_buf_settle_chk``), and the bench MEASURES the longest settle against SETTLE_MAX. All 16
-phases run and every other check and assertion counts. Results: 33 cycles over 595 settles
-(SETTLE_MAX 19), TEST PASSED, on main's design and with the channel-disable changes of commits
-a3d634f and 38392dd merged alike; 2-4 s of CPU. It is not a known failure.
+phases run and every other check and assertion counts. Result: it passes, the longest
+settle 33 cycles over 595 settles (SETTLE_MAX 19). It is not a known failure.
 
 Channel disables under traffic
 ------------------------------
@@ -1501,33 +1495,14 @@ tb_chen_settle_flight   flight    the same with three channels, ch1 cut. Spaced 
                                   load, else 7), the next one after the 41.2 us settle pass
 ======================  ========  ===============================================================
 
-Results at this writing. On the design of f66ddda tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
-the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
-ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
-past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
-enable, the post-swap passes and the undo passes each alone fire it. With commits a3d634f (the
-settle ahead of the disable flush) and 38392dd (a decided lower frame always meets its queue
-head) merged on a scratch branch both pass: tb_chen_lower with 0 errors, 619 and 590 replicas
-flushed on ch0 and ch1, 376 and 430 taken by the scheduler first, 130 TT frames on each channel,
-78 s of CPU; tb_chen_settle with 15 disables, ch0 sending 34 TT, 136 RC and 121 BE frames, 13 s
-of CPU (with a3d634f alone it passes as well). An earlier form of tb_chen_lower, with four
-frames in one queue so that the flush never empties it, ran to its end on main's design with 0
-errors (750 trials, 123 s of CPU).
-
-With the sweep check (each of the ten sweeps must flush the queue's frame in some trials and
-lose it to the scheduler first in others) tb_chen_lower passes on the merged design (9515f5b):
-per sweep, of 51 trials, ch0 RC0-RC3 flushed 20-22 and taken 23-25, BE 26 and 25; ch1 13-18 and
-33-38; 104 s of CPU. In 6 or 7 trials of each ch0 RC sweep the queue's frame had left before
-the clear (a trial's RC frame sent ahead of its blocker), reported and counted for neither side.
-Its case with every clear moved 300 ns later (a scratch copy) fails on all ten sweeps with
-"missed the scheduler's decision".
-
-tb_chen_settle_flight on main's design stops at ``a_settle_cycles`` 0.6 us after the enable
-("settle past 20 cycles, per state from VLRD: 1 1 1 16"), 2 s of CPU; its case without the
-CH_EN writes (a scratch copy, not in the suite) passes there: 4 commits on their cycles, ch0
-sent 90 TT, 180 RC and 306 BE frames, 58 s of CPU. With branch rtl-txq (a3d634f and 38392dd)
-merged on a scratch branch the test passes: 15 disables, the same frames, 64 s of CPU; with
-a3d634f alone it passes as well (49 s).
+Results (seeds of the make fragment). tb_chen_lower passes with 0 errors, 130 TT frames on
+each channel, 112 s of CPU; per sweep, of 51 trials, ch0 RC0-RC3 flushed 20-22 and taken 23-25,
+BE 26 and 25; ch1 13-18 and 33-38. In 6 or 7 trials of each ch0 RC sweep the queue's frame had
+left before the clear (a trial's RC frame sent ahead of its blocker), reported and counted for
+neither side. It catches a decided lower frame that misses its queue head (``a_cmd_queue``), and
+its sweep check fails all ten sweeps when every clear is moved 300 ns later. tb_chen_settle and
+tb_chen_settle_flight pass; they catch a settle held behind the disable flush
+(``a_settle_cycles``).
 
 Redundancy manager unit bench
 -----------------------------
@@ -1943,22 +1918,21 @@ the top level; a compression master that fails.
 Commit TRANSITION, oversize receive octets and PAUSE reaction
 --------------------------------------------------------------
 
-Each test checks a rule of the specification that an earlier test let pass: TRANSITION's end
-against DONE (register map, COMMIT_STATUS; host unit, transition), RX_OCTETS of an oversize
-frame (register map, port counter events; the model no longer lets a MAC stop counting), and the
-last BE start after a PAUSE (MAC unit, PAUSE and priority reaction) with the PAUSE end swept
-across the decisions of back-to-back frames.
+These tests check TRANSITION's end against DONE (register map, COMMIT_STATUS; host unit,
+transition), RX_OCTETS of an oversize frame, counted in full (register map, port counter
+events), and the last BE start after a PAUSE (MAC unit, PAUSE and priority reaction) with the
+PAUSE end swept across the decisions of back-to-back frames.
 
-=====================  ==========  ==============================================  =========
+=====================  ==========  ==============================================  ==========
 test                   config      what                                            case
-=====================  ==========  ==============================================  =========
+=====================  ==========  ==============================================  ==========
 tb_commit_transition   bench 10G   IC_DUR 5 us, TRANSITION 600 ns (under the       TRANSITION
                        to 1G       settle), a commit from 10G to 1G on both
                                    channels; COMMIT_STATUS read every 100 ns
                                    (``trans_poll``): set inside TRANSITION, clear
-                                   from 8 ns after it; partner at the bank's rate,
-                                   64-byte broadcasts at 10G 100 and 400 ns after
-                                   the swap (kept) and 1.0 and 1.3 us after
+                                   from 8 ns after it; partner at the bank's
+                                   rate, 64-byte broadcasts at 10G 100 and 400 ns
+                                   after the swap (kept) and 1.0 and 1.3 us after
                                    TRANSITION's end (``adapter_drop``, not
                                    delivered); MEASURED the end
 tb_rx_oversize         bench 10G   frames of 1,519-1,537, 1,600, 1,777, 2,000,     oversize
@@ -1986,37 +1960,21 @@ unit_rx_mac            bench       as before, and oversize frames of 1,519-1,534
                                    2,047 and 2,048: event octets in full (2,047
                                    for the last), oversize, the first 1,514 bytes
                                    delivered flagged
-=====================  ==========  ==============================================  =========
+=====================  ==========  ==============================================  ==========
 
 The register map saturates RX_OCTETS at 2,047 a frame (the rx event's 11 bits), so the
 2,048-byte frame counts 2,047 in the model and the unit bench. The sweeps place the fine steps
 from the specification's figures (idle decision to /S/, wire times) where the third frame is
 decided behind the padded one.
 
-Runs before the commit sequencer's and the receive MAC's mends (main at 8db343e; seeds of the
-make fragments; CPU s of the run, the bench build shared): tb_commit_transition 2.9 s failed:
-TRANSITION still set in a read issued 706 ns after the target cycle start, first read clear
-2,014-2,154 ns after it (MEASURED), the four 10G frames after TRANSITION delivered and not
-counted ``adapter_drop`` (rx 10 against the model's 8 per port). tb_rx_oversize 10.1 s failed:
-rx_octets 28,057 against 31,020 (ch0), 28,056 against 30,492 (ch1); rx and oversize agreed.
-unit_rx_mac failed on the 28 frames of 1,521 bytes and more: octets 1,520. tb_rx_vl and
-tb_rx_vl_asap7 failed on their 1,534-byte frame (rx_octets 10,935 against 10,949); tb_rx_err
-(1,519 bytes) passed. formal_sva_host_commit failed on ``a_transition_window`` at 21,633 ns and
-``formal_host_commit.prove`` ended UNKNOWN on it (``dv/formal/README.rst``). tb_tx_pause,
-tb_tx_pause_station, tb_commit and tb_rx_rate_cable passed with the changed testbench and
-model.
-
-Runs on this branch, both mends in the design: tb_commit_transition passes in 3.8 s (last read
-set 504 ns, first clear 644 ns after the cycle start), tb_rx_oversize 16.6 s, unit_rx_mac
-0.02 s (23 s build), tb_rx_vl 10.8 s and tb_rx_vl_asap7 11.5 s pass; formal_sva_host_commit
-passes (65 commits, 27 swaps, 27 TRANSITION ends, 25 releases, 33,501 cycles of DONE held after
-TRANSITION) and ``formal_host_commit`` prove (5 s) and cover (3 s) pass. tb_pause_sweep_1g
-fails in 7.9 s: 9 of 54 PAUSEs with a BE start 750-873 ns after the PAUSE end;
-tb_pause_sweep_100m fails in 31.2 s: 9 of 24 with 7,277-8,424 ns; tb_pause_sweep_10g passes
-in 2.7 s (108.4 ns worst, 42 of 56 PAUSEs with a frame in progress). With the scheduler's
-decision gate (``txm_sch_ahead_ok``) merged on a scratch copy, all three pass: worst
-564.1 ns (1G, 37 of 54 with a frame in progress), 5,028.3 ns (100M, 16 of 24) and 108.4 ns
-(10G), and tb_tx_pause passes. The other tests of ``make test`` were not run on this branch.
+Results (seeds of the make fragments): tb_commit_transition passes (last read set 504 ns,
+first clear 644 ns after the cycle start); it catches TRANSITION held until DONE.
+tb_rx_oversize, tb_rx_vl and unit_rx_mac pass; they catch RX_OCTETS that stop counting past
+MAX_FRAME. formal_sva_host_commit and ``formal_host_commit`` prove and cover pass (above).
+tb_pause_sweep_10g passes at 108.4 ns worst (42 of 56 PAUSEs with a frame in progress),
+tb_pause_sweep_1g at 564.1 ns (37 of 54) and tb_pause_sweep_100m at 5,028.3 ns (16 of 24); the
+1G and 100M sweeps catch a lower frame decided with more than the decision gate's 64 bytes
+ahead of it in the MAC.
 
 PAUSE reaction corner cases
 ---------------------------
@@ -2067,28 +2025,21 @@ padded frame, the old frame's wire time), not from the design. The rate cases se
 10G once the new adapter is open (a 72-byte PAUSE takes 57.6 ns, so the first end is 60 ns after
 the swap), so its quanta and the bound are both of the new rate.
 
-Runs (seeds of the make fragment, CPU s of the run, the bench build shared). On this design:
-tb_pause_short_10g 3.8 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, the latest
-272.7 ns after the PAUSE end; tb_pause_short_1g 17.3 s fails: 98 starts in all 84 PAUSEs, up to
-1,517.4 ns; tb_pause_rate_1g 55.6 s fails: a 10G BE frame decided behind the 1G frame's stream
-starts up to 483.3 ns after the PAUSE end (11 PAUSEs, ending 660 to 990 ns after the swap);
-tb_pause_rate_100m 73.2 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
-Apart from these starts no error: every TT frame inside its launch window, counters equal to
-the model's, no frame lost, duplicated or cut. With the changed line model and sweep report,
-on the design before the TRANSITION, oversize and transmit-queue mends: tb_tx_rate,
-tb_commit_load, tb_sync_loss_launch, tb_tx_pause and tb_pause_sweep_10g pass, tb_pause_sweep_1g
-fails as listed; on this design tb_tx_rate and tb_sync_loss_launch pass again.
-
-With the scheduler's decision gate and the MAC's ahead flag (commits 46855a1, cded8a7, 0aa7847)
-merged on a scratch copy: tb_pause_short_10g passes (120.1 ns worst, 67 PAUSEs with a frame in
-progress), tb_pause_short_1g passes (666.0 ns, 81 of 84), tb_pause_rate_1g passes (88.1 ns, 9
-of 60). tb_pause_rate_100m (55.6 s) fails: with PAUSE ends 3,060 to 3,510 ns after the swap a
-10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 PAUSEs), nothing else. The excess
-(up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists with the gate
+Results (seeds of the make fragment): tb_pause_short_10g passes at 120.1 ns worst (67 of 67
+PAUSEs with a frame in progress), tb_pause_short_1g at 666.0 ns (81 of 84) and
+tb_pause_rate_1g at 88.1 ns (9 of 60); the short cases catch a decision made while a short
+frame's pad is still to frame, the rate case one made behind old-rate words. tb_pause_rate_100m
+fails, a known failure (``known_issues.rst``): with PAUSE ends 3,060 to 3,510 ns after the swap
+a 10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 of 38 PAUSEs), nothing else.
+The excess (up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists
 (the first frame at the new rate waits for the old adapter to take the idle end of the last
-IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep did not show
-that limit's 136 ns. Not run: the flight configuration, short frames at 100M, a commit from 10G
-to a slower rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed adapter).
+IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep does not show
+that limit's 136 ns. With these, tb_tx_pause, tb_rc_prio (0 inversions, slack 1,038 ns),
+tb_commit_load (52 of 52 commits on the named cycle), unit_tt_sched and tb_tx_tt_10g pass; the
+rest of ``make test`` (tb_tx_rate, tb_sync_loss_launch and tb_rx_vl_asap7 among them) was not
+run on this design. Not covered: the flight configuration, short frames at 100M, a commit
+from 10G to a slower rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed
+adapter).
 
 Mutants
 -------

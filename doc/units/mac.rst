@@ -173,9 +173,11 @@ to sop stays under about 49 ns; the bench measured 22 to 36 ns (one channel load
 The testbench holds BE starts and priority to these figures, priority with v taken as 0
 (``dv/tb/km_tb_txchk.c``): tb_tx_pause and tb_tx_pause_station check BE starts against the
 PAUSE figures, tb_rc_prio priority. tb_pause_sweep_10g, _1g and _100m (seeds 103, 101, 102)
-measure the last BE start after a swept PAUSE: 102.2 / 564.1 / 5,029.7 ns against 151 / 737 /
-7,177 (run on this design merged with those tests). No make target measures the
-decision-to-/S/ terms themselves.
+measure the last BE start after a swept PAUSE: 108.4 / 564.1 / 5,028.3 ns against 151 / 737 /
+7,177; tb_pause_short_10g and _1g 120.1 / 666.0 ns with padded short frames, tb_pause_rate_1g
+88.1 ns after a commit from 1G to 10G. After a commit from 100M to 10G, tb_pause_rate_100m
+measures 634.1 ns (a known failure, Known limits). No make target measures the decision-to-/S/
+terms themselves.
 
 Receive
 -------
