@@ -250,6 +250,9 @@ Weaknesses
   measured 8,172 ns for VL 1023 is within its 8,266 ns. The testbench's priority check
   (``dv/tb/km_tb_txchk.c``) uses the v = 0 figure for every VL, so a late decision of a high VL
   within the row would fail it, and one past the row is caught.
+* PHY unit, TRANSITION: the shortest gap behind an old-rate frame for which a new-rate frame is
+  kept is given for XGMII behind MII only (kept from 200 ns, dropped at 0 to 128 ns); the other
+  rate pairs were not measured.
 * The C model paces an RC VL by its BAG alone; the shaper sends at most one frame of a VL per
   pass (2 NUM_VL cycles, 4.1 us in flight). A case that offers one VL faster than that sees
   shaper drops the model does not expect (tb_chen_settle_flight's case is kept below that rate).
