@@ -180,10 +180,11 @@ named) and `make synth`. Targets are the requirements' figures.
 | same on GMII (98.2 % offered, 83.8 % busy) | 4.5 ns worst over 10,240 frames | 24 ns | `make test`, tb_tx_tt_1g |
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.3 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
+| last BE start after the end of a received PAUSE, PAUSE swept across BE bursts with MAC-padded frames, 10G / 1G / 100M; bursts of 1- to 16-byte frames 10G / 1G; after a commit 1G → 10G and 100M → 10G | 108.4 / 564.1 / 5,028.3 ns; 120.1 / 666.0 ns; 88.1 ns and 634.1 ns (100M → 10G misses, known issues) | 151 / 737 / 7,177 ns (the specification's, MAC unit; not a requirements figure) | `make test`, tb_pause_sweep_10g/_1g/_100m, tb_pause_short_10g/_1g, tb_pause_rate_1g/_100m |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, two peer SMs, clk_core at +100 ppm | 2.5 ns | 40 ns | `make test`, tb_sync_sc |
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
-| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 91.8 % and 92.6 %; flight: 22 of 22 (target 20), load 91.7–92.7 % | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
+| commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 91.7 % and 93.2 %; flight: 22 of 22 (target 20), load 91.9–92.6 % | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
 | flight synthesis: standard cells, macros, cell area (LEF footprints) | 711,337 cells, 449 macros; 99,448 µm² standard cells + 204,854 µm² macros (synthesis count before buffering 711,786) | – | `make synth` |
 | worst slack, flight, after synthesis (high-fanout nets buffered, hold repaired, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +87.3 / +46.9 / +1,055.2 / 0.0 ps after 461 hold delay cells (BC hold −12.4 ps before them, flop to macro write-data pins); worst setup path the commit sequencer's target to the TT commit stage's cycle bound (`u_tt_sched.u_cmt.bnd_cc_q`) | ≥ 0 | `make synth` |
 | bench synthesis after the RAM mapping: standard cells, macros, area | 412,040 cells, 50 macros; 59,770 µm² standard cells + 16,196 µm² macros (423,308 before the second area attempt) | 300,000 cells (goal; not met) | `make synth CFG=bench` |
@@ -191,18 +192,18 @@ named) and `make synth`. Targets are the requirements' figures.
 
 ### Coverage
 
-`make COVERAGE=1 test coverage` in the final CI run (189 tests, bench and flight, unit and
+`make COVERAGE=1 test coverage` in the final CI run (209 tests, bench and flight, unit and
 top-level; `build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
 
 | figure | measured | target |
 |---|---|---|
-| RTL line points | 97.7 % (1,634 of 1,672) | 90 % |
-| RTL branch points (decision arms) | 97.0 % (3,118 of 3,214) | 90 % |
-| SVA cover properties (checkers and the formal blocks' random runs) | 66 of 69 hit | all |
+| RTL line points | 97.8 % (1,658 of 1,695) | 90 % |
+| RTL branch points (decision arms) | 97.1 % (3,156 of 3,249) | 90 % |
+| SVA cover properties (checkers and the formal blocks' random runs) | 68 of 71 hit | all |
 | model cover points (receive and writer verdicts, classes seen per channel) | 35 of 39 hit | all |
 
-Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (208 points, assertion-only)
-and six constant functions in four files, run only at elaboration (14 points). Missed, all
+Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (309 points, assertion-only)
+and constant functions in four files, run only at elaboration (12 points). Missed, all
 listed in `doc/known_issues.rst`: `km_rc_shaper_chk.c_drop`, `km_rc_shaper_chk.c_no_credit`,
 `km_host_tbus_fv.c_late_ack_past_limit` (reached by the formal cover task only),
 `model.tx.disabled`, `model.tx.too_long`, `model.tx.no_chan`, `model.seen.ch2.pcf`; the
