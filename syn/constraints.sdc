@@ -42,36 +42,59 @@ set_clock_uncertainty -setup 50 [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 # ---------------------------------------------------------------- port delays
-# Chip ports (PHY, Wishbone, Avalon-ST) leave 20 % of the cycle outside. A unit's ports to other
-# units leave 30 % to the neighbour's logic; the whole top's synthesis times the real
-# unit-to-unit paths.
+# Maximum: chip ports (PHY, Wishbone, Avalon-ST) leave 20 % of the cycle outside, unit-to-unit
+# ports 30 % to the neighbour's logic; the whole top's synthesis times the real unit-to-unit
+# paths. Minimum: the interface's hold window where a standard gives one, else 0 (an input may
+# change at the clock edge, an output must not change before it).
 set chip_pct 0.2
 set unit_pct 0.3
 set_input_transition 20 [all_inputs]
 set_load 2 [all_outputs]
 
-proc io_delay {dir clk pct ports} {
-  set delay [expr {$::period($clk) * $pct}]
+# io_delay <in|out> <clock> <maximum, fraction of the period> <minimum, ps> <ports> [reference pin]
+proc io_delay {dir clk max_pct min_delay ports {ref_pin {}}} {
+  set max_delay [expr {$::period($clk) * $max_pct}]
+  set ref [expr {[llength $ref_pin] ? [list -reference_pin $ref_pin] : {}}]
   if {$dir eq "in"} {
-    set_input_delay $delay -clock $clk $ports
+    set_input_delay -max $max_delay -clock $clk {*}$ref $ports
+    set_input_delay -min $min_delay -clock $clk {*}$ref $ports
   } else {
-    set_output_delay $delay -clock $clk $ports
+    set_output_delay -max $max_delay -clock $clk {*}$ref $ports
+    set_output_delay -min $min_delay -clock $clk {*}$ref $ports
   }
   foreach p $ports { set ::has_delay([get_full_name $p]) 1 }
 }
 
+# A neighbour unit's flops hang on the same balanced clock tree as this unit's, so unit-to-unit
+# delays count from the clock at one of the unit's own flops (the first by name), not at its
+# clock port; chip ports count from the clock at the pin.
+proc tree_pin {clk} {
+  set first {}
+  foreach pin [all_registers -clock [get_clocks $clk] -clock_pins] {
+    set name [get_full_name $pin]
+    if {$first eq "" || $name < $first_name} { set first $pin; set first_name $name }
+  }
+  return $first
+}
+
+# IEEE 802.3 Clause 22 (MII): receive data held 10 ns after RX_CLK, capped at the 8 ns maximum
+# so that the minimum stays below it; transmit data valid from 0 ns after TX_CLK.
+# Clause 35 (GMII): receive hold 0 ns at the MAC; transmit hold 0.5 ns at the PHY.
 for {set c 0} {$c < $num_ch} {incr c} {
-  io_delay out xgmii_tx_clk_i_$c $chip_pct [concat [ch_bits xgmii_txd_o $c 64] [ch_bits xgmii_txc_o $c 8]]
-  io_delay in xgmii_rx_clk_i_$c $chip_pct [concat [ch_bits xgmii_rxd_i $c 64] [ch_bits xgmii_rxc_i $c 8]]
-  io_delay out gmii_tx_clk_i_$c $chip_pct [concat [ch_bits gmii_txd_o $c 8] [ch_port gmii_tx_en_o $c] [ch_port gmii_tx_er_o $c]]
-  io_delay in gmii_rx_clk_i_$c $chip_pct [concat [ch_bits gmii_rxd_i $c 8] [ch_port gmii_rx_dv_i $c] [ch_port gmii_rx_er_i $c]]
-  io_delay out mii_tx_clk_i_$c $chip_pct [concat [ch_bits mii_txd_o $c 4] [ch_port mii_tx_en_o $c] [ch_port mii_tx_er_o $c]]
-  io_delay in mii_rx_clk_i_$c $chip_pct [concat [ch_bits mii_rxd_i $c 4] [ch_port mii_rx_dv_i $c] [ch_port mii_rx_er_i $c]]
+  set mii_rx_min [expr {min(10000, $period(mii_rx_clk_i_$c) * $chip_pct)}]
+  io_delay out xgmii_tx_clk_i_$c $chip_pct 0 [concat [ch_bits xgmii_txd_o $c 64] [ch_bits xgmii_txc_o $c 8]]
+  io_delay in xgmii_rx_clk_i_$c $chip_pct 0 [concat [ch_bits xgmii_rxd_i $c 64] [ch_bits xgmii_rxc_i $c 8]]
+  io_delay out gmii_tx_clk_i_$c $chip_pct -500 [concat [ch_bits gmii_txd_o $c 8] [ch_port gmii_tx_en_o $c] [ch_port gmii_tx_er_o $c]]
+  io_delay in gmii_rx_clk_i_$c $chip_pct 0 [concat [ch_bits gmii_rxd_i $c 8] [ch_port gmii_rx_dv_i $c] [ch_port gmii_rx_er_i $c]]
+  io_delay out mii_tx_clk_i_$c $chip_pct 0 [concat [ch_bits mii_txd_o $c 4] [ch_port mii_tx_en_o $c] [ch_port mii_tx_er_o $c]]
+  io_delay in mii_rx_clk_i_$c $chip_pct $mii_rx_min [concat [ch_bits mii_rxd_i $c 4] [ch_port mii_rx_dv_i $c] [ch_port mii_rx_er_i $c]]
 }
 if {[info exists period(clk_wb)]} {
-  io_delay in clk_wb $chip_pct [get_ports {wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i*}]
-  io_delay out clk_wb $chip_pct [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
-  if {[llength [get_ports -quiet rst_wb_n]]} { io_delay in clk_wb $unit_pct [get_ports rst_wb_n] }
+  io_delay in clk_wb $chip_pct 0 [get_ports {wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i*}]
+  io_delay out clk_wb $chip_pct 0 [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
+  if {[llength [get_ports -quiet rst_wb_n]]} {
+    io_delay in clk_wb $unit_pct 0 [get_ports rst_wb_n] [expr {$is_top ? {} : [tree_pin clk_wb]}]
+  }
 }
 
 # every other port belongs to the core clock: Avalon-ST and rst_n at the top, unit to unit below
@@ -85,8 +108,9 @@ foreach p [all_inputs] {
 foreach p [all_outputs] {
   if {![info exists has_delay([get_full_name $p])]} { lappend core_out $p }
 }
-if {[llength $core_in]} { io_delay in clk_core $core_pct $core_in }
-if {[llength $core_out]} { io_delay out clk_core $core_pct $core_out }
+set core_ref [expr {$is_top ? {} : [tree_pin clk_core]}]
+if {[llength $core_in]} { io_delay in clk_core $core_pct 0 $core_in $core_ref }
+if {[llength $core_out]} { io_delay out clk_core $core_pct 0 $core_out $core_ref }
 
 # ---------------------------------------------------------------- resets
 # Recovery and removal are timed on every flop. The one exception is the asynchronous assertion

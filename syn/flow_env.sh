@@ -25,9 +25,17 @@ flow() {
 
 flow_var() { flow -s "print-$1" | sed "s/^$1: *//"; }
 
-# flow_sta <odb> <spef or empty> <out dir>: timing.txt (full) and report.txt (summary)
+# flow_sta <odb> <spef or empty> <out dir>: timing.txt (full) and report.txt (summary), printed;
+# fails unless the timing run passes and its report ends in a passed sign-off line
 flow_sta() {
+  local status=0
+  rm -f "$3/report.txt"
   KM_WC_LIBS=$(flow_var WC_LIB_FILES) KM_BC_LIBS=$(flow_var BC_LIB_FILES) KM_ODB=$1 KM_SPEF=$2 \
     KM_SDC="$root/syn/constraints.sdc" KM_REPORT="$3/report.txt" KM_DESIGN="$KM_UNIT ($KM_CFG)" \
-    openroad -exit -no_init "$root/syn/sta.tcl" > "$3/timing.txt" 2>&1
+    openroad -exit -no_init "$root/syn/sta.tcl" > "$3/timing.txt" 2>&1 || status=$?
+  [ -f "$3/report.txt" ] && cat "$3/time.txt" >> "$3/report.txt" && cat "$3/report.txt"
+  if [ "$status" -ne 0 ] || ! grep -qx "sign-off: pass" "$3/report.txt" 2>/dev/null; then
+    echo "$KM_UNIT ($KM_CFG): sign-off failed (timing run exit $status), see $3/report.txt and $3/timing.txt"
+    return 1
+  fi
 }

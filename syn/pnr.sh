@@ -1,6 +1,6 @@
 #!/bin/bash
 # Place and route one unit of the bench configuration with the OpenROAD flow on ASAP7 and time the
-# routed layout at the slow and fast corners. usage: pnr.sh <module> <out dir>
+# routed layout at the slow and fast corners; fails on a missed sign-off gate. usage: pnr.sh <module> <out dir>
 set -euo pipefail
 unit=$1; out=$(realpath -m "$2"); root=$(pwd)
 source "$root/syn/flow_env.sh"
@@ -10,10 +10,8 @@ start=$(date +%s)
 flow "$FLOW_LOGS/6_report.log" > "$out/flow.log" 2>&1 ||
   { tail -n 30 "$out/flow.log"; echo "pnr $unit: flow failed"; exit 1; }
 echo "place and route $(( $(date +%s) - start )) s" > "$out/time.txt"
-flow_sta "$FLOW_RESULTS/6_final.odb" "$FLOW_RESULTS/6_final.spef" "$out" ||
-  { echo "pnr $unit: sta failed, see $out/timing.txt"; exit 1; }
-# the detailed router's last count
-drc=$(grep -o "Number of violations = [0-9]*" "$FLOW_LOGS/5_2_route.log" | tail -n 1 | grep -o "[0-9]*$")
-echo "router DRC violations: ${drc:-unknown}" >> "$out/report.txt"
-cat "$out/time.txt" >> "$out/report.txt"
-cat "$out/report.txt"
+# the detailed router's last count; none found fails in the timing step
+export KM_DRC
+KM_DRC=$(grep -o "Number of violations = [0-9]*" "$FLOW_LOGS/5_2_route.log" | tail -n 1 |
+  grep -o "[0-9]*$" || true)
+flow_sta "$FLOW_RESULTS/6_final.odb" "$FLOW_RESULTS/6_final.spef" "$out"

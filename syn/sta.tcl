@@ -1,5 +1,6 @@
 # Timing of a synthesized (KM_ODB) or routed (KM_ODB with KM_SPEF) netlist at the slow (WC) and fast
-# (BC) corners: setup, hold, recovery and removal; writes a summary to KM_REPORT.
+# (BC) corners: setup, hold, recovery and removal; writes a summary to KM_REPORT and exits 1 when a
+# sign-off gate fails (KM_DRC: the router's violation count, for a routed netlist).
 define_corners WC BC
 foreach lib $::env(KM_WC_LIBS) { read_liberty -corner WC $lib }
 foreach lib $::env(KM_BC_LIBS) { read_liberty -corner BC $lib }
@@ -54,13 +55,14 @@ if {$routed} {
 proc worst {delay corner clk} {
   set args [list -path_delay $delay -scenes $corner -group_path_count 1]
   if {$clk ne ""} { lappend args -to [get_clocks $clk] }
-  set slack ""
+  set slack none
   foreach path [find_timing_paths {*}$args] {
     set s [get_property $path slack]
-    if {$slack eq "" || $s < $slack} { set slack $s }
+    if {$slack eq "none" || $s < $slack} { set slack $s }
   }
-  return [expr {$slack eq "" ? "none" : [format "%.1f" $slack]}]
+  return $slack
 }
+proc fmt {slack} { return [expr {$slack eq "none" ? "none" : [format "%.1f" $slack]}] }
 
 if {!$routed} {
   # Hold is repaired by delay cells, as the layout flow does after clock tree synthesis; here
@@ -69,7 +71,7 @@ if {!$routed} {
   set insts_before [llength [$block getInsts]]
   repair_timing -hold -hold_margin 0
   puts $out [format "hold repair: %d delay cells inserted; BC hold before it %s ps" \
-    [expr {[llength [$block getInsts]] - $insts_before}] $hold_before]
+    [expr {[llength [$block getInsts]] - $insts_before}] [fmt $hold_before]]
 }
 
 puts $out "\nworst slack ps (setup and recovery: max; hold and removal: min)"
@@ -79,7 +81,11 @@ foreach clk [all_clocks] { lappend clock_names [get_name $clk] }
 foreach clk [concat [lsort $clock_names] [list ""]] {
   set row {}
   foreach corner {WC BC} {
-    foreach delay {max min} { lappend row [worst $delay $corner $clk] }
+    foreach delay {max min} {
+      set slack [worst $delay $corner $clk]
+      if {$clk eq ""} { set worst_all($corner,$delay) $slack }
+      lappend row [fmt $slack]
+    }
   }
   puts $out [format "%-18s %10s %10s %10s %10s" [expr {$clk eq "" ? "all" : $clk}] {*}$row]
 }
@@ -109,7 +115,45 @@ if {$routed} {
     if {[$net getWire] eq "NULL"} { incr unrouted }
   }
   puts $out "\nunrouted signal nets: $unrouted"
+  set drc [expr {[info exists ::env(KM_DRC)] && $::env(KM_DRC) ne "" ? $::env(KM_DRC) : "none found"}]
+  puts $out "router DRC violations: $drc"
 }
+
+# check_setup's findings by kind (its arguments: no input delay, no output delay, multiple clock,
+# no clock, unconstrained endpoints, loops, generated clocks)
+set setup_kinds {
+  "ports without input delay" {1 0 0 0 0 0 0}
+  "ports without output delay" {0 1 0 0 0 0 0}
+  "pins with more than one clock" {0 0 1 0 0 0 0}
+  "flops without a clock" {0 0 0 1 0 0 0}
+  "unconstrained endpoints" {0 0 0 0 1 0 0}
+  "combinational loops" {0 0 0 0 0 1 0}
+  "generated clocks without a source" {0 0 0 0 0 0 1}
+}
+puts $out "\ncheck_setup"
+foreach {kind flags} $setup_kinds {
+  set found 0
+  foreach error [sta::check_timing_cmd {*}$flags] { incr found [expr {[llength $error] - 1}] }
+  set setup_found($kind) $found
+  puts $out [format "  %-34s %d" $kind $found]
+}
+
+# ---------------------------------------------------------------- sign-off gates
+set failures {}
+foreach corner {WC BC} {
+  foreach {delay check} {max "setup/recovery" min "hold/removal"} {
+    set slack $worst_all($corner,$delay)
+    if {$slack eq "none" || $slack < 0} { lappend failures "$corner $check slack [fmt $slack]" }
+  }
+}
+foreach kind [array names setup_found] {
+  if {$setup_found($kind) > 0} { lappend failures "check_setup: $setup_found($kind) $kind" }
+}
+if {$routed} {
+  if {$unrouted > 0} { lappend failures "$unrouted unrouted nets" }
+  if {$drc ne "0"} { lappend failures "router DRC violations $drc" }
+}
+puts $out [expr {[llength $failures] ? "\nsign-off: FAIL: [join $failures {; }]" : "\nsign-off: pass"}]
 close $out
 
 # full reports for the log
@@ -119,4 +163,5 @@ foreach corner {WC BC} {
       -digits 1
   }
 }
-check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
+check_setup -verbose
+exit [expr {[llength $failures] > 0}]

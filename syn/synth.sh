@@ -1,6 +1,6 @@
 #!/bin/bash
 # Synthesize one configuration with the OpenROAD flow (Yosys via read_slang) on ASAP7 and time the
-# netlist at the slow and fast corners. usage: synth.sh <config> <out dir>
+# netlist at the slow and fast corners; fails on a missed sign-off gate. usage: synth.sh <config> <out dir>
 set -euo pipefail
 cfg=$1; out=$(realpath -m "$2"); root=$(pwd)
 source "$root/syn/flow_env.sh"
@@ -10,6 +10,5 @@ flow synth > "$out/flow.log" 2>&1 || { tail -n 30 "$out/flow.log"; echo "synth: 
 odb="$FLOW_RESULTS/1_synth.odb"
 [ -f "$odb" ] || { echo "synth: no $odb"; exit 1; }
 echo "synthesis $(( $(date +%s) - start )) s" > "$out/time.txt"
-flow_sta "$odb" "" "$out" || { echo "synth: sta failed, see $out/timing.txt"; exit 1; }
 cp "$FLOW_REPORTS/synth_stat.txt" "$out/synth_stat.txt"
-cat "$out/report.txt"
+flow_sta "$odb" "" "$out"

@@ -91,10 +91,12 @@ make COVERAGE=0 mutants
   time; every task must pass but a listed known failure (`dv/formal/README.rst`).
 - `make synth`: the flight configuration (`CFG=bench` for the other) through the OpenROAD flow's
   synthesis on ASAP7, then OpenSTA at the slow (WC) and fast (BC) corners, setup, hold,
-  recovery and removal; summary in `build/synth_<cfg>/report.txt` (not part of CI).
+  recovery and removal; summary in `build/synth_<cfg>/report.txt`; fails on negative slack or a
+  check_setup finding (not part of CI).
 - `make pnr UNIT=<module>`: one unit of the bench configuration through the OpenROAD flow to a
   routed layout, timed at both corners with extracted parasitics; summary in
-  `build/pnr_<module>/report.txt` (not part of CI).
+  `build/pnr_<module>/report.txt`; fails on a missed sign-off gate (Place and route; not part of
+  CI).
 - `make gate_test`: the bench netlist of `make synth CFG=bench` under the top-level testbench in Verilator, tb_be_loop's case (not part of CI).
 - `make gate_x`: that netlist from X in Icarus, no DPI: every control output known after reset (not part of CI).
 
@@ -102,35 +104,62 @@ make COVERAGE=0 mutants
 
 `make pnr UNIT=<module>` lays out one unit of the bench configuration (the whole bench top is
 far past 40,000 cells) with the stock OpenROAD flow on ASAP7: `syn/config.mk` and
-`syn/constraints.sdc` serve every unit (clocks from the unit's clock ports; chip ports with
-20 % of the cycle outside, unit-to-unit ports with 30 %; macros placed by the flow's macro
-placer with a 2 µm halo). Timing is OpenSTA on the routed layout with extracted parasitics and
-propagated clocks, WC and BC libraries. A per-channel unit is laid out once (channel 0); a unit
-past 40,000 cells goes by the units it instantiates. Cells are standard cells after the flow
-(buffers, clock tree and hold cells included, fill and taps not); slack in ps, worst over the
-unit's clocks (per clock in `build/pnr_<module>/report.txt`). Run time is the wall clock of
-`make pnr` (from km_rc_shaper on, the unit's synthesis ran before it and is not counted); peak
-memory is the largest process's (from km_rc_shaper on, `/usr/bin/time -v`).
-Layouts ran one at a time on a machine shared with other work (load 15-40 on 8 cores), which
-sets the run times.
+`syn/constraints.sdc` serve every unit (clocks from the unit's clock ports, port delays below,
+macros placed by the flow's macro placer with a 2 µm halo). Timing is OpenSTA on the routed
+layout with extracted parasitics and propagated clocks, WC and BC libraries. `make pnr` fails
+unless every signal net is routed, the detailed router's last violation count is 0, no setup,
+hold, recovery or removal slack is negative at either corner, and check_setup finds nothing (a
+port without a delay, an unconstrained endpoint, an unclocked flop, a loop); `make synth`
+applies the slack and check_setup gates to its netlist. A failed timing run or a missing
+report line fails both.
 
-| unit | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| km_time_base | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
-| km_rx_mac | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
-| km_tx_mac | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
-| km_phy_if | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
-| km_rc_shaper | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
-| km_buf_dist (of km_buf_mgr) | 478 | 0 | 52 | 51.6 % | yes | 0 | +435.5 | +80.8 | +587.6 | +27.4 | 6 min | 1.3 GB |
-| km_sync_log (of km_sync_engine) | 961 | 3 | 402 | 43.0 % | yes | 0 | +1,019.4 | +65.5 | +1,189.8 | +14.4 | 14 min | 1.9 GB |
-| km_sch_cmt (of km_tt_sched) | 1,832 | 0 | 233 | 17.0 % | yes | 0 | +643.8 | +123.1 | +697.0 | +47.6 | 12 min | 2.3 GB |
-| km_host_if | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
-| km_redundancy | not run | | | | | | | | | | | |
-| km_stats | not run | | | | | | | | | | | |
-| km_ingress | not run | | | | | | | | | | | |
-| km_sync_engine | by its units: km_sync_log above, the other six not run | | | | | | | | | | | |
-| km_tt_sched | by its units: km_sch_cmt above, the other nine not run | | | | | | | | | | | |
-| km_buf_mgr | by its units: km_buf_dist above, the other nine not run | | | | | | | | | | | |
+Port delays outside the block, from the clock at the pin; a unit's ports to other units count
+from the clock at one of its own flops, as a neighbour's flops hang on the same balanced tree.
+The maximum is the block's integration budget: 20 % of the cycle outside a chip port, 30 % to
+the neighbour's logic at a unit port. Where a standard gives none, the minimum is 0: an input
+may change at the clock edge, an output must not change before it.
+
+| ports | maximum | minimum | the standard's maximum |
+|---|---|---|---|
+| MII receive (25 MHz) | 8 ns | 8 ns (IEEE 802.3 Clause 22: 10 ns hold, held at the maximum) | 30 ns (10 ns setup) |
+| MII transmit | 8 ns | 0 ns (Clause 22: outputs change from 0 ns after TX_CLK) | 15 ns (valid 25 ns after TX_CLK) |
+| GMII receive (125 MHz) | 1.6 ns | 0 ns (Clause 35: 0 ns hold at the MAC) | 6 ns (2 ns setup) |
+| GMII transmit | 1.6 ns | −0.5 ns (Clause 35: 0.5 ns hold at the PHY) | 2.5 ns (2.5 ns setup at the PHY) |
+| XGMII (156.25 MHz) | 1.28 ns | 0 ns | – |
+| Wishbone (200 MHz), Avalon-ST and rst_n (500 MHz) | 20 % | 0 ns | – |
+| unit to unit | 30 % | 0 ns | – |
+
+At all four MII and GMII directions the 20 % budget is looser than the interface's own setup
+window: the standard lets the outside take more of the cycle than the budget does, so a path
+that meets the budget can still miss the standard by the difference.
+
+A per-channel unit is laid out once (channel 0); a unit past 40,000 cells goes by the units it
+instantiates. Cells are standard cells after the flow (buffers, clock tree and hold cells
+included, fill and taps not); slack in ps, worst over the unit's clocks (per clock in
+`build/pnr_<module>/report.txt`); hold is after the flow's repair to its 15 ps margin. Run time
+is the wall clock of `make pnr`, the unit's synthesis included; peak memory is the largest
+process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on. Layouts ran one
+at a time on a machine shared with other work, which sets the run times. Rows without an RTL
+commit were laid out under the earlier constraints (one port delay for minimum and maximum,
+no sign-off gates) and are not yet re-run.
+
+| unit | RTL | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| km_time_base | – | 8,153 | 0 | 1,036 | 44.3 % | yes | 0 | +461.3 | +54.5 | +942.0 | +13.0 | 32 min | 3.6 GB |
+| km_rx_mac | – | 7,672 | 0 | 1,128 | 42.2 % | yes | 0 | +783.8 | +61.4 | +1,091.9 | +15.5 | 26 min | 4.4 GB |
+| km_tx_mac | – | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
+| km_phy_if | – | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
+| km_rc_shaper | – | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
+| km_buf_dist (of km_buf_mgr) | 4b6a33e | 556 | 0 | 58 | 57.2 % | yes | 0 | +431.9 | +43.7 | +584.6 | +15.5 | 4.5 min | 1.3 GB |
+| km_sync_log (of km_sync_engine) | – | 961 | 3 | 402 | 43.0 % | yes | 0 | +1,019.4 | +65.5 | +1,189.8 | +14.4 | 14 min | 1.9 GB |
+| km_sch_cmt (of km_tt_sched) | – | 1,832 | 0 | 233 | 17.0 % | yes | 0 | +643.8 | +123.1 | +697.0 | +47.6 | 12 min | 2.3 GB |
+| km_host_if | | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
+| km_redundancy | | not run | | | | | | | | | | | |
+| km_stats | | not run | | | | | | | | | | | |
+| km_ingress | | not run | | | | | | | | | | | |
+| km_sync_engine | | by its units: km_sync_log above, the other six not run | | | | | | | | | | | |
+| km_tt_sched | | by its units: km_sch_cmt above, the other nine not run | | | | | | | | | | | |
+| km_buf_mgr | | by its units: km_buf_dist above, the other nine not run | | | | | | | | | | | |
 
 km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
 CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin access of
