@@ -30,6 +30,8 @@ export PLACE_DENSITY = 0.5
 # layout: repair past zero so that detailed-route parasitics do not undo it
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 15
+export PRE_CTS_TCL = $(KM_ROOT)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(KM_ROOT)/syn/hold_repair.tcl
 
 # Pin-limited units: the broadcast register port needs more die edge than the cells' area
 # gives at the default utilisation (place_pins: 1,558 pins, 968 slots on km_sch_cmt).
