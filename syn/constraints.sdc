@@ -67,7 +67,9 @@ proc io_delay {dir clk max_pct min_delay ports {ref_pin {}}} {
 
 # A neighbour unit's flops hang on the same balanced clock tree as this unit's, so unit-to-unit
 # delays count from the clock at one of the unit's own flops (the first by name), not at its
-# clock port; chip ports count from the clock at the pin.
+# clock port; chip ports count from the clock at the pin. A unit input changes no earlier than
+# a flop's clock-to-output at the fast corner (34 ps for DFFHQNx1, taken as 30).
+set unit_min_in 30
 proc tree_pin {clk} {
   set first {}
   foreach pin [all_registers -clock [get_clocks $clk] -clock_pins] {
@@ -93,7 +95,8 @@ if {[info exists period(clk_wb)]} {
   io_delay in clk_wb $chip_pct 0 [get_ports {wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i*}]
   io_delay out clk_wb $chip_pct 0 [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
   if {[llength [get_ports -quiet rst_wb_n]]} {
-    io_delay in clk_wb $unit_pct 0 [get_ports rst_wb_n] [expr {$is_top ? {} : [tree_pin clk_wb]}]
+    io_delay in clk_wb $unit_pct [expr {$is_top ? 0 : $unit_min_in}] [get_ports rst_wb_n] \
+      [expr {$is_top ? {} : [tree_pin clk_wb]}]
   }
 }
 
@@ -109,7 +112,8 @@ foreach p [all_outputs] {
   if {![info exists has_delay([get_full_name $p])]} { lappend core_out $p }
 }
 set core_ref [expr {$is_top ? {} : [tree_pin clk_core]}]
-if {[llength $core_in]} { io_delay in clk_core $core_pct 0 $core_in $core_ref }
+set core_min_in [expr {$is_top ? 0 : $unit_min_in}]
+if {[llength $core_in]} { io_delay in clk_core $core_pct $core_min_in $core_in $core_ref }
 if {[llength $core_out]} { io_delay out clk_core $core_pct 0 $core_out $core_ref }
 
 # ---------------------------------------------------------------- resets
