@@ -53,7 +53,7 @@ module km_rx_mac
   typedef enum logic [1:0] {
     RX_IDLE = 2'd0,  // looking for /S/ on lane 0 of an aligned word
     RX_DATA = 2'd1,  // frame bytes up to /T/
-    RX_DROP = 2'd2   // bad preamble or truncated: skip to /T/
+    RX_DROP = 2'd2   // oversize, cut: count the rest up to /T/
   } rx_state_e;
 
   // one beat held back: the FCS may straddle it and the next word
@@ -67,6 +67,7 @@ module km_rx_mac
   // verdict of a closed frame, reported the cycle after its last word
   typedef struct packed {
     logic        deliver;   // the held beat is the frame's eop beat
+    logic        report;    // the frame has ended on the line: its event goes now
     logic        pause;
     logic        fcs_chk;   // FCS was received whole
     logic        runt;
@@ -155,6 +156,7 @@ module km_rx_mac
     fin_load = 1'b0;
     fin_nxt = '{
         deliver: 1'b0,
+        report: 1'b1,
         pause: pause_q,
         fcs_chk: 1'b0,
         runt: 1'b0,
@@ -174,9 +176,24 @@ module km_rx_mac
           start = aw.start;
         end
         RX_DROP: begin
+          // the cut frame's verdict stays in fin_q; its event waits for the end on the line
           if (aw.start) begin
+            fin_load = 1'b1;
+            flush_nxt = 1'b1;
+            fin_nxt = fin_q;
+            fin_nxt.deliver = 1'b0;
+            fin_nxt.report = 1'b1;
+            fin_nxt.octets = count_q;
             start = 1'b1;
-          end else if (!full_word) begin
+          end else if (full_word) begin
+            count_nxt = octets_sat;
+          end else begin
+            fin_load = 1'b1;
+            flush_nxt = 1'b1;
+            fin_nxt = fin_q;
+            fin_nxt.deliver = 1'b0;
+            fin_nxt.report = 1'b1;
+            fin_nxt.octets = octets_sat;
             st_nxt = RX_IDLE;
           end
         end
@@ -193,7 +210,7 @@ module km_rx_mac
             h_nxt.eop = 1'b1;
             start = 1'b1;
           end else if (over) begin
-            // past MAX_FRAME: the eop comes now, the rest is dropped up to /T/
+            // past MAX_FRAME: the eop comes now, the rest is dropped up to /T/ and counted
             emit_norm = !first_word && (keep != '0);
             if (keep != '0) begin
               h_nxt = '{data: aw.d, nbytes: keep, sop: first_word, eop: 1'b1};
@@ -205,7 +222,9 @@ module km_rx_mac
             flush_nxt = 1'b1;
             fin_nxt.deliver = 1'b1;
             fin_nxt.oversize = 1'b1;
-            st_nxt = RX_DROP;
+            fin_nxt.report = !full_word;  // this word ends the frame
+            count_nxt = octets_sat;
+            st_nxt = full_word ? RX_DROP : RX_IDLE;
           end else if (full_word) begin
             crc_upd = 1'b1;
             emit_norm = !first_word;
@@ -253,7 +272,7 @@ module km_rx_mac
         da_nxt = 1'b0;
         pause_nxt = 1'b0;
         perr_nxt = !aw.pre_ok;
-        if (aw.pre_ok || (st_q == RX_DATA)) begin
+        if (aw.pre_ok || (st_q != RX_IDLE)) begin
           // after an unterminated frame a bad preamble is only flagged: one closure per word
           st_nxt = RX_DATA;
         end else begin
@@ -262,6 +281,7 @@ module km_rx_mac
           fin_load = 1'b1;
           flush_nxt = 1'b1;
           fin_nxt = '0;
+          fin_nxt.report = 1'b1;
           fin_nxt.phy_err = 1'b1;
         end
       end
@@ -444,8 +464,8 @@ module km_rx_mac
       pause_out_q <= '0;
     end else begin
       evt_q <= '0;
-      pause_vld_q <= flush_q && pause_good;
-      if (flush_q) begin
+      pause_vld_q <= flush_q && fin_q.report && pause_good;
+      if (flush_q && fin_q.report) begin
         // every frame from the line counts, whatever its verdict, PAUSE included; an errored
         // frame counts one error, the first of phy_err, runt, oversize, fcs_err
         evt_q.rx <= 1'b1;
