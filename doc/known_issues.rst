@@ -18,10 +18,10 @@ Not built or not run
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
 * ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out clean under
-  the port minimum delays and the sign-off gates: km_buf_dist. Laid out clean only under the
-  earlier constraints (one port delay for minimum and maximum), not yet re-run: km_time_base,
-  km_rx_mac, km_tx_mac, km_phy_if, km_rc_shaper (the first with macros), km_sync_log,
-  km_sch_cmt. Not run, for lack of machine time (layouts of 6-140 min each at a load of 15-40,
+  the port minimum delays and the sign-off gates: km_buf_dist, km_sync_log, km_sch_cmt. Laid
+  out clean only under the earlier constraints (one port delay for minimum and maximum), not yet
+  re-run: km_time_base, km_rx_mac, km_tx_mac, km_phy_if, km_rc_shaper (the first with macros).
+  Not run, for lack of machine time (layouts of 6-140 min each at a load of 15-40,
   one at a time): km_redundancy, km_stats, km_ingress, the other parts of km_sync_engine,
   km_tt_sched and km_buf_mgr, and km_host_if, which was stopped twice for memory (once in
   detailed routing at 9.8 GB beside a CI run, once in the detailed router's pin access after
@@ -224,9 +224,9 @@ Timing
   negative slack, WC setup +173.2 ps, BC hold 0.0 ps after 1,306 delay cells. No wires, ideal clocks; the hold repair is done
   before placement, where the layout flow would do it after the clock tree.
 * Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
-  up across two units in the worst case, and a minimum of 0 from the clock at one of the unit's
-  own flops, which assumes the top's tree balances the units' clocks; the unit-to-unit paths are
-  timed in full only by the top's synthesis, without wires.
+  up across two units in the worst case, and a minimum of 30 ps in and 0 out from the clock at
+  one of the unit's own flops, which assumes the top's tree balances the units' clocks; the
+  unit-to-unit paths are timed in full only by the top's synthesis, without wires.
 * The 20 % port budget is looser than the interface's own setup window at MII and GMII, in both
   directions (README, Place and route); the layouts are not timed against the standards'
   windows.

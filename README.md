@@ -127,7 +127,7 @@ may change at the clock edge, an output must not change before it.
 | GMII transmit | 1.6 ns | −0.5 ns (Clause 35: 0.5 ns hold at the PHY) | 2.5 ns (2.5 ns setup at the PHY) |
 | XGMII (156.25 MHz) | 1.28 ns | 0 ns | – |
 | Wishbone (200 MHz), Avalon-ST and rst_n (500 MHz) | 20 % | 0 ns | – |
-| unit to unit | 30 % | 0 ns | – |
+| unit to unit | 30 % | 30 ps in (a flop's clock-to-output at the fast corner, 34 ps for DFFHQNx1), 0 ns out | – |
 
 At all four MII and GMII directions the 20 % budget is looser than the interface's own setup
 window: the standard lets the outside take more of the cycle than the budget does, so a path
@@ -136,7 +136,9 @@ that meets the budget can still miss the standard by the difference.
 A per-channel unit is laid out once (channel 0); a unit past 40,000 cells goes by the units it
 instantiates. Cells are standard cells after the flow (buffers, clock tree and hold cells
 included, fill and taps not); slack in ps, worst over the unit's clocks (per clock in
-`build/pnr_<module>/report.txt`); hold is after the flow's repair to its 15 ps margin. Run time
+`build/pnr_<module>/report.txt`); hold is after the flow's repair to its 15 ps margin, which
+may add buffers up to half the unit's cells (`syn/hold_repair.tcl`; the flow stops at a fifth,
+too few where unit inputs drive RAM write pins with their 50 ps hold). Run time
 is the wall clock of `make pnr`, the unit's synthesis included; peak memory is the largest
 process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on. Layouts ran one
 at a time on a machine shared with other work, which sets the run times. Rows without an RTL
@@ -150,9 +152,9 @@ no sign-off gates) and are not yet re-run.
 | km_tx_mac | – | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
 | km_phy_if | – | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
 | km_rc_shaper | – | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
-| km_buf_dist (of km_buf_mgr) | 4b6a33e | 556 | 0 | 58 | 57.2 % | yes | 0 | +431.9 | +43.7 | +584.6 | +15.5 | 4.5 min | 1.3 GB |
-| km_sync_log (of km_sync_engine) | – | 961 | 3 | 402 | 43.0 % | yes | 0 | +1,019.4 | +65.5 | +1,189.8 | +14.4 | 14 min | 1.9 GB |
-| km_sch_cmt (of km_tt_sched) | – | 1,832 | 0 | 233 | 17.0 % | yes | 0 | +643.8 | +123.1 | +697.0 | +47.6 | 12 min | 2.3 GB |
+| km_buf_dist (of km_buf_mgr) | 4b6a33e | 479 | 0 | 52 | 51.6 % | yes | 0 | +434.9 | +23.8 | +587.1 | +21.0 | 5.8 min | 1.3 GB |
+| km_sync_log (of km_sync_engine) | 4b6a33e | 1,540 | 3 | 444 | 47.6 % | yes | 0 | +852.6 | +18.3 | +1,104.3 | +11.0 | 12 min | 1.9 GB |
+| km_sch_cmt (of km_tt_sched) | 4b6a33e | 1,879 | 0 | 236 | 17.2 % | yes | 0 | +499.0 | +13.5 | +697.1 | +13.8 | 12 min | 2.1 GB |
 | km_host_if | | not routed | | | | no (stopped for memory twice, last in detailed routing's pin access) | | | | | | | |
 | km_redundancy | | not run | | | | | | | | | | | |
 | km_stats | | not run | | | | | | | | | | | |
@@ -160,6 +162,9 @@ no sign-off gates) and are not yet re-run.
 | km_sync_engine | | by its units: km_sync_log above, the other six not run | | | | | | | | | | | |
 | km_tt_sched | | by its units: km_sch_cmt above, the other nine not run | | | | | | | | | | | |
 | km_buf_mgr | | by its units: km_buf_dist above, the other nine not run | | | | | | | | | | | |
+
+Hold buffers the flow inserted (after CTS, after global routing): km_buf_dist 1 + 0, km_sync_log
+552 + 37 (its log RAM's write data comes straight from the unit's inputs), km_sch_cmt 45 + 2.
 
 km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
 CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin access of
