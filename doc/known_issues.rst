@@ -7,8 +7,25 @@ probes or reasoning: a line and a reason each. Work may land with these; a relea
 Failing tests
 -------------
 
-Listed in ``dv/known_failures.txt``: they run in ``make test`` and are reported as known
-failures, not counted.
+Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the first error of
+the run must show: they run in ``make test`` and such a failure is reported as known, not
+counted. Any other failure of a listed test counts, as does a missing result.
+
+* tb_pause_sweep_1g, tb_pause_sweep_100m (``PAUSE``): a BE frame decided just before the PAUSE
+  is seen, behind a padded 64-byte frame, starts 750-873 ns (1G) and 7,277-8,424 ns (100M) after
+  the PAUSE end, past the 737 and 7,177 ns of the MAC unit's reaction bound; km_tt_sched decides
+  a lower frame whenever the stream to the MAC is idle, whatever the MAC and PHY path still
+  holds. Both pass with the scheduler's decision gate (``txm_sch_ahead_ok``) merged.
+* tb_pause_short_10g, tb_pause_short_1g: BE frames of 1 to 16 bytes back to back are decided as
+  soon as their one or two beats have gone to the MAC, which pads them later, so several are
+  committed ahead of a PAUSE: the last starts up to 272.7 ns (10G) and 1,517.4 ns (1G) after the
+  PAUSE end, against 151 and 737. Pass with the decision gate (commits 46855a1, cded8a7) merged.
+* tb_pause_rate_1g, tb_pause_rate_100m: after a commit from 1G or 100M to 10G a BE frame is
+  decided behind the old bank's TT frame still crossing the boundary and starts up to 483.3 ns
+  (1G) and 3,649.9 ns (100M) after the PAUSE end, against 151. tb_pause_rate_1g passes with the
+  decision gate merged; tb_pause_rate_100m still gives 634.1 ns, within the gate's listed limit
+  (the first new-rate frame waits for the old adapter to take the last IFG's idle end) but not
+  the bound.
 
 
 Not built or not run
@@ -234,10 +251,27 @@ Timing
 Weaknesses
 ----------
 
-* File length: km_top.sv (635, with the shared VL table), km_buf_txq.sv (611) and km_buf_mgr.sv
-  (610) have more lines that are neither blank nor comment (ports and instances included) than
-  the house limit of about 600 lines of logic. Not split yet. km_host_commit.sv is split (518
-  and 242 in km_host_commit_seq.sv).
+* Abort and requeue: tb_preempt_order runs the case review found (a PREEMPT entry with no frame
+  after its cut, the guard falling back to the RESERVE entry behind it; 10G and 1G; RC1, RC3
+  and BE), but none of its sweeps puts a lower decision between a cut frame's stream end and
+  its done: it passes with the scheduler's hold tied off too. The hold and the buffer's hide
+  are shown by their assertions only (a_requeued_first, a_abort_hides, a_lower_head_stable in
+  unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g, tb_preempt_order). The hold
+  rests on the buffer hiding the queue from the cycle after the done, across two units; a
+  tracked aborted frame whose done never came would hold that channel's lower frames.
+* RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" gives 586 ns for
+  VL 63 in the bench, where 605 ns was measured; likely cause, not traced: km_rc_shaper reads a
+  VL again when no output credit is left, so a pass runs past 2 NUM_VL cycles. Flight's
+  measured 8,172 ns for VL 1023 is within its 8,266 ns. The testbench's priority check
+  (``dv/tb/km_tb_txchk.c``) uses the v = 0 figure for every VL, so a late decision of a high VL
+  within the row would fail it, and one past the row is caught.
+* The C model paces an RC VL by its BAG alone; the shaper sends at most one frame of a VL per
+  pass (2 NUM_VL cycles, 4.1 us in flight). A case that offers one VL faster than that sees
+  shaper drops the model does not expect (tb_chen_settle_flight's case is kept below that rate).
+* File length: km_top.sv (635, with the shared VL table) and km_buf_mgr.sv (610) have more lines
+  that are neither blank nor comment (ports and instances included) than the house limit of
+  about 600 lines of logic. Not split yet. km_host_commit.sv is split (518 and 242 in
+  km_host_commit_seq.sv), km_buf_txq.sv too (598, its done FIFO in km_buf_txdone.sv).
 * unit_tt_sched seeds 18, 42, 58 (a PCF launched up to 26 ns before its earliest projected
   launch at 1 Gbit/s) and 32 (the scheduler idle 200 ns with a fitting head at 100 Mbit/s)
   failed on the projection overwriting ``line_free`` with ``line_now``; fixed in km_sch_proj
@@ -471,7 +505,8 @@ Weaknesses
   the closest).
 * Settle bound: SETTLE_MAX (and the code-16 LEAD term built on it) assumes at most one TT pop in
   flight per channel. unit_buf_mgr_overrate, with pops at 30-100 % a cycle and two in flight,
-  passes the bound (a known failure: stimulus past the specified pop rate). The commit check does
+  runs with ``a_settle_cycles`` off and MEASURES the longest settle: 33 cycles against
+  SETTLE_MAX 19 (seed 5), with every phase run and every other check passing. The commit check does
   not bound the spacing of dispatch entries; tb_tt_dense_commit (entries 3 ns apart, most of them
   misses, across commits) passes with settles of at most 15 cycles and every TT frame inside
   16 ns, as the scheduler keeps one pop in flight.

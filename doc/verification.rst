@@ -331,7 +331,8 @@ testbench also writes REF_LIMIT (``reg ref_limit_*``) and counts ``abort`` per c
 * Priority: no RC or BE frame starts while a higher RC level has had a frame eligible for longer
   than the slack the pipeline allows (``units/mac.rst``, PAUSE and priority reaction: writer and
   enqueue, one sweep, shaper stages and FIFO, settle, then the frame in progress behind the tail
-  of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns.
+  of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns. The documented bound adds
+  the VL's slot in the pass, 4v ns for VL index v (up to 1,290 ns); the check leaves it out.
 * Ties [T10]: per channel and level, frames leave in (pass, VL index) order, the pass being the
   first sweep start at or after the eligibility, for some phase of the 256 ns bench pass;
   eligibilities within 8 ns of a pass start are not judged. The run must show ties where the
@@ -401,6 +402,9 @@ pins of each channel and judges, for every test:
   behind a lower frame, or behind TT frames one delayed, at most one maximum frame late. A
   RESERVE or PREEMPT frame behind TT frames that a lower frame delayed must still be on time:
   the free-by times (``units/sched.rst``) keep the chain in front of it free.
+* Frames are judged at their end. After a commit that raises the rate, lower frames on the new
+  adapter may start behind an old-rate TT frame still draining on the old one and end first;
+  that TT frame is judged against the line as it was before them.
 * Lateness: a RESERVE or PREEMPT frame later than dispatch + 16, 24, 64 ns counts ``tt_late``,
   a SHUFFLE frame ``shuffle_late``, whatever is in front; where the model's line end leaves
   the verdict within the block's projection margin (lane pad, two words, 48 ns) the counter may
@@ -545,6 +549,60 @@ mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening
 tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
 tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18), tb_tx_tt_1g 450 s: about 40
 CPU-minutes together, 20 minutes of the CI run on 2 cores.
+
+Aborted frames and the frame behind them
+----------------------------------------
+
+Case from ``dv/tests/gen/gen_preempt.py``, make fragment ``dv/tb/preempt_order.mk``, checks in
+``dv/tb/km_tb_preempt.c`` (record ``ptrial``, ``dv/tests/gen/README.rst``). A trial: a BE
+blocker holds the port while a long frame Y (1,518 bytes on the wire) and a short frame X (68
+or 69) are written behind it in one queue, RC1, RC3 or BE (for RC one VL, SN n and n + 1). A
+PREEMPT entry, with a RESERVE entry 200 ns (10G) or 1.5 us (1G) behind it, falls at a swept time
+after Y's start. ch0 at 10G (four trials a 20 us cycle), ch1 at 1G; LEAD 400 ns, so that the
+PREEMPT entry's pop can come after Y has started.
+
+========  ==================================================  ===============  ===============
+variant   PREEMPT dispatch after Y's start                    10G, step        1G, step
+========  ==================================================  ===============  ===============
+early     around the cut rule's limit for starting Y          430-730, 4 ns    760-1,060, 20
+late      around Y's end: the abort near the end of its       1,100-1,400, 4   12,200-12,536,
+          stream                                                               24
+missing   no frame for the PREEMPT entry (``tt_empty``): the  450-1,150, 8     760-1,060, 20
+          guard falls back to the RESERVE entry
+          (``units/sched.rst``, preemption)
+========  ==================================================  ===============  ===============
+
+The times are the generator's plan, from Y's start measured on this bench (949 ns after the
+trial start at 10G, 1,570 ns at 1G); the test prints each sweep's measured range. Checks:
+
+* A cut Y comes again complete before X, and each is sent complete once (the scoreboard's queue
+  order too); a cut frame is the head of its queue in the model (its bytes on the pins, less a
+  GMII /E/ byte).
+* SN of every RC VL with the integrity flag on the pins by the receive rule (``units/rx.rst``:
+  SN 0 or PSN + 1 .. PSN + 1 + MCFL, MCFL 0): no frame a receiver would count
+  ``integrity_err``.
+* TT frames at dispatch within 16 ns (10G) and 24 ns (1G), media reservation, the port and VL
+  counters at readback: the line checks and the scoreboard, as in every test.
+* Aim: each of the 18 sweeps (channel, queue, variant) must hold trials with Y cut and trials
+  without, or the window has moved off the cut.
+
+With LEAD 400 ns the missing variant at 10G has the cut before the empty pop for dispatches up
+to about 700 ns after Y's start and the empty pop first (cut for the RESERVE entry) beyond; at
+1G the cut always comes first. Not covered: a lower class that could go ahead of the hidden
+queue (no frame waits in another queue during a trial; the priority check would flag a short
+lower frame that legally fits where Y does not), 100 Mbit/s, the flight configuration.
+
+Results at this writing (seed 91): the test passes on the design before the scheduler's hold and
+the buffer's hide (f66ddda), on that design with commits a3d634f, 38392dd and a8b4ae3 merged,
+and on the merged design (9515f5b): 0 errors, 1,148 RC frames in SN order, TT start error at
+most 4.5 ns over 1,410 TT frames, ch0 cutting 421 long frames and ch1 80 (98 on the first two,
+whose case had the 1G early and missing windows 60 ns later); every sweep has cut and uncut
+trials (10G: 36-60 cut of 76-88, 1G: 7-10 of 15-16). 135 s of CPU, 4 ms of simulated time, on
+the shared machine. The merged design with the hold tied off and ``a_requeued_first`` removed (a
+scratch copy) passes as well, and so does a scratch case on it with the missing variant at 1G
+swept over the whole long frame (75 cuts from 17 to 1,449 bytes, RC1): no trial puts a lower
+decision between a cut frame's stream end and its done, so this test does not show the hold to
+be needed; the hold rests on its assertion.
 
 Receive, synchronization and commit tests
 -----------------------------------------
@@ -1044,7 +1102,7 @@ PAUSE hold slack 8 us  the frame in progress plus the documented pipeline (``uni
                        PAUSE and priority reaction): 151 / 737 / 7,177 ns at 10G / 1G / 100M;
                        the release of a waiting frame keeps the case's 8 us (RC and TT first)
 priority slack 3 us    writer, sweep, shaper, settle and the frame in progress: 1,038 ns at 1G
-                       in the bench
+                       in the bench, VL 0's bound for every VL (VL index v: 4v ns more)
 launch frame count     the testbench requires 10,000 measured TT frames for the XGMII and GMII
                        targets whatever the case says; the held-order tests print their launch
                        error as a per-frame check, not as the target
@@ -1184,8 +1242,11 @@ run ``a_done`` at 815 ns) and a tag that never moves (``l_tag``).
 ``dv/formal/host_commit`` proves the arm, swap and transition steps of km_host_commit
 (``dv/formal/README.rst``); formal_sva_host_commit runs them over 65 commits of empty tables
 with random VL words, 22 of them swapped and ended, 35 failing (CRC, late, sync) and 16 direct
-swaps, 16 target cycle starts that had to swap (seed 23). Five scratch faults were caught by
-``prove``: no settle wait at the end of the transition (``a_transition_end``), a swap without
+swaps, 16 target cycle starts that had to swap (seed 23). Since the transition ends at cc_start
++ TRANSITION whatever the settle, ``a_transition_window`` and ``a_done_at_release`` replace
+``a_transition_end`` and ``a_done_at_end``, which held it until DONE. Five scratch faults were
+caught by ``prove`` before that: no settle wait at the end of the transition (then
+``a_transition_end``), a swap without
 sync or FROZEN (``a_swap_cause``), no swap with sync unless FROZEN (``a_hit_swaps``), arming
 during a settle pass (``a_arm_after_checks``) and the transition timed from local time
 instead of the cycle start (lemma ``l_end``).
@@ -1200,7 +1261,9 @@ of these lines may need the specification settled rather than the design changed
 point                               model
 ==================================  ===========================================================
 port rx, rx_octets                  every received frame counts, PAUSE included ("any verdict")
-rx_octets of an oversize frame      anything from 1,519 to its length (a MAC may stop counting)
+rx_octets of an oversize frame      its length, destination through FCS, as received (register
+                                    map); a frame cut by a stopped receive clock counts from
+                                    nothing to its length
 MAC errors                          exactly one of phy_err, runt, oversize, fcs_err, in that
                                     order (specified); a fragment of 4 bytes or less is a runt
 VL rx_ok                            frames delivered to the host (register map), not copies that
@@ -1389,6 +1452,82 @@ settle leave it. Every other check passes, counters included.
 Not covered: a started frame of a VL that becomes RC (the model flushes every copy left; the
 table reads "copies on channels not in N's mask"); appends into a full ring or onto a disabled
 channel; a commit armed before the previous pass ends.
+
+Over-rate run. unit_buf_mgr_overrate (seed 5) drives TT pops at 30-100 % a cycle with two in
+flight per channel, past the specified pop rate, where a settle may exceed SETTLE_MAX; it runs
+with ``+km_settle_cycles_off``, which turns off ``a_settle_cycles`` alone (a plusarg of
+``km_buf_settle_chk``), and the bench MEASURES the longest settle against SETTLE_MAX. All 16
+phases run and every other check and assertion counts. Results: 33 cycles over 595 settles
+(SETTLE_MAX 19), TEST PASSED, on main's design and with the channel-disable changes of commits
+a3d634f and 38392dd merged alike; 2-4 s of CPU. It is not a known failure.
+
+Channel disables under traffic
+------------------------------
+
+Cases from ``dv/tests/gen/gen_chen.py``, make fragment ``dv/tb/chen.mk``; record ``chen`` and
+``opt chen_live`` (``dv/tests/gen/README.rst``). The model takes the register map's CH_EN (RW,
+no restriction) and the buffer unit's Queues and commands: at a disable each RC or BE replica
+then queued on the channel is sent once or counted ``q_drop`` (the scoreboard takes either,
+never both, and the port counters are read at the end), its TT rings count ``tt_flush``, and the
+dispatch walk restarts with the communication cycle after the enable.
+
+======================  ========  ===============================================================
+test                    config    what
+======================  ========  ===============================================================
+tb_chen_lower           bench     ch0 10G, ch1 1G. Per trial a long BE frame holds the port while
+                        10G + 1G  one frame waits in the queue under test and one in each lower
+                                  queue; CH_EN bit c is cleared from 16 ns before to 16 ns after
+                                  the scheduler takes the head, in 2 ns steps, at three Wishbone
+                                  clock phases, for RC0-RC3 and BE on both channels (510 trials),
+                                  and set 3.3 us after the trial starts. The channel must send
+                                  the next trial's BE frame (``opt chen_live``), a TT frame every
+                                  cycle and at the end one frame of every class; the other
+                                  channel sends every RC and BE frame. The clear's centre
+                                  (1,597 and 1,017 ns after the trial start) was measured on the
+                                  bench, so each sweep (channel, queue) must see the queue's
+                                  frame flushed in some trials and taken by the scheduler first
+                                  in others, or the test fails ("missed the scheduler's
+                                  decision")
+tb_chen_settle          bench     no traffic on ch1, TT, RC and BE on ch0. CH_EN bit 1 cleared
+                        10G       and set 500 ns later at 200, 900 and 1,600 ns into each pass:
+                                  the pass of the BANK write at programming (from the enable),
+                                  two post-swap passes, two undo passes after a COMMIT_CYCLE write
+                                  refused with code 11; ``a_settle_cycles`` on, ch0's frames at
+                                  their dispatch times and eligibilities
+tb_chen_settle_flight   flight    the same with three channels, ch1 cut. Spaced for flight's
+                        10G       sizes: the RC VL's frames 5 us apart (a shaper pass is 4.1 us),
+                                  each COMMIT ahead of its target by the shadow load, the image
+                                  walk's 95 us and COMMIT_LEAD (10 cycles for a bank's first
+                                  load, else 7), the next one after the 41.2 us settle pass
+======================  ========  ===============================================================
+
+Results at this writing. On the design of f66ddda tb_chen_lower stops at ``a_cmd_queue`` (ch0, RC0,
+the seventh trial), and each of its ten sweeps alone (one channel and queue) stops there too,
+ch1's only at the second Wishbone phase; tb_chen_settle stops at ``a_settle_cycles`` ("settle
+past 19 cycles, per state from VLRD: 1 1 1 15", 0.6 us after the enable), and the pass after the
+enable, the post-swap passes and the undo passes each alone fire it. With commits a3d634f (the
+settle ahead of the disable flush) and 38392dd (a decided lower frame always meets its queue
+head) merged on a scratch branch both pass: tb_chen_lower with 0 errors, 619 and 590 replicas
+flushed on ch0 and ch1, 376 and 430 taken by the scheduler first, 130 TT frames on each channel,
+78 s of CPU; tb_chen_settle with 15 disables, ch0 sending 34 TT, 136 RC and 121 BE frames, 13 s
+of CPU (with a3d634f alone it passes as well). An earlier form of tb_chen_lower, with four
+frames in one queue so that the flush never empties it, ran to its end on main's design with 0
+errors (750 trials, 123 s of CPU).
+
+With the sweep check (each of the ten sweeps must flush the queue's frame in some trials and
+lose it to the scheduler first in others) tb_chen_lower passes on the merged design (9515f5b):
+per sweep, of 51 trials, ch0 RC0-RC3 flushed 20-22 and taken 23-25, BE 26 and 25; ch1 13-18 and
+33-38; 104 s of CPU. In 6 or 7 trials of each ch0 RC sweep the queue's frame had left before
+the clear (a trial's RC frame sent ahead of its blocker), reported and counted for neither side.
+Its case with every clear moved 300 ns later (a scratch copy) fails on all ten sweeps with
+"missed the scheduler's decision".
+
+tb_chen_settle_flight on main's design stops at ``a_settle_cycles`` 0.6 us after the enable
+("settle past 20 cycles, per state from VLRD: 1 1 1 16"), 2 s of CPU; its case without the
+CH_EN writes (a scratch copy, not in the suite) passes there: 4 commits on their cycles, ch0
+sent 90 TT, 180 RC and 306 BE frames, 58 s of CPU. With branch rtl-txq (a3d634f and 38392dd)
+merged on a scratch branch the test passes: 15 disables, the same frames, 64 s of CPU; with
+a3d634f alone it passes as well (49 s).
 
 Redundancy manager unit bench
 -----------------------------
@@ -1801,6 +1940,156 @@ hypothesis, ``units/sync.rst``); HOST_CORR written again while a term is still d
 most negative HOST_CORR (its slew takes seconds); CS or CA lost, late or from two SMs at once at
 the top level; a compression master that fails.
 
+Commit TRANSITION, oversize receive octets and PAUSE reaction
+--------------------------------------------------------------
+
+Each test checks a rule of the specification that an earlier test let pass: TRANSITION's end
+against DONE (register map, COMMIT_STATUS; host unit, transition), RX_OCTETS of an oversize
+frame (register map, port counter events; the model no longer lets a MAC stop counting), and the
+last BE start after a PAUSE (MAC unit, PAUSE and priority reaction) with the PAUSE end swept
+across the decisions of back-to-back frames.
+
+=====================  ==========  ==============================================  =========
+test                   config      what                                            case
+=====================  ==========  ==============================================  =========
+tb_commit_transition   bench 10G   IC_DUR 5 us, TRANSITION 600 ns (under the       TRANSITION
+                       to 1G       settle), a commit from 10G to 1G on both
+                                   channels; COMMIT_STATUS read every 100 ns
+                                   (``trans_poll``): set inside TRANSITION, clear
+                                   from 8 ns after it; partner at the bank's rate,
+                                   64-byte broadcasts at 10G 100 and 400 ns after
+                                   the swap (kept) and 1.0 and 1.3 us after
+                                   TRANSITION's end (``adapter_drop``, not
+                                   delivered); MEASURED the end
+tb_rx_oversize         bench 10G   frames of 1,519-1,537, 1,600, 1,777, 2,000,     oversize
+                       + 1G        2,046, 2,047 (the length field's longest) and
+                                   2,048 bytes on both channels, each followed by
+                                   a good frame; rx, oversize and rx_octets in
+                                   full, at most 2,047 a frame, against the model
+tb_pause_sweep_1g      bench 1G    per burst three BE frames of 117, 64 (an        PAUSE
+                                   18-byte host frame, padded) and 117 bytes;
+                                   a PAUSE of 3 quanta whose end at the pins
+                                   steps 240 ns across the burst and 16 ns where
+                                   the third frame is decided (54 PAUSEs, the
+                                   channels in turn): no BE start later than
+                                   737 ns after the PAUSE end while it holds, a
+                                   waiting frame within 737 ns of the hold's end;
+                                   MEASURED the latest start
+tb_pause_sweep_100m    bench 100M  the same at 100M: 3 quanta, steps 2,400 and     PAUSE
+                                   160 ns (24 PAUSEs), bound 7,177 ns
+tb_pause_sweep_10g     bench 10G   the same at 10G: 16 quanta, steps 24 and 2 ns   PAUSE
+                                   (56 PAUSEs), bound 151 ns (150.2 by the
+                                   terms)
+unit_rx_mac            bench       as before, and oversize frames of 1,519-1,534   oversize
+                                   bytes (every end lane, FCS bad on some),
+                                   1,600-1,999 in steps of 37, 2,000, 2,046,
+                                   2,047 and 2,048: event octets in full (2,047
+                                   for the last), oversize, the first 1,514 bytes
+                                   delivered flagged
+=====================  ==========  ==============================================  =========
+
+The register map saturates RX_OCTETS at 2,047 a frame (the rx event's 11 bits), so the
+2,048-byte frame counts 2,047 in the model and the unit bench. The sweeps place the fine steps
+from the specification's figures (idle decision to /S/, wire times) where the third frame is
+decided behind the padded one.
+
+Runs before the commit sequencer's and the receive MAC's mends (main at 8db343e; seeds of the
+make fragments; CPU s of the run, the bench build shared): tb_commit_transition 2.9 s failed:
+TRANSITION still set in a read issued 706 ns after the target cycle start, first read clear
+2,014-2,154 ns after it (MEASURED), the four 10G frames after TRANSITION delivered and not
+counted ``adapter_drop`` (rx 10 against the model's 8 per port). tb_rx_oversize 10.1 s failed:
+rx_octets 28,057 against 31,020 (ch0), 28,056 against 30,492 (ch1); rx and oversize agreed.
+unit_rx_mac failed on the 28 frames of 1,521 bytes and more: octets 1,520. tb_rx_vl and
+tb_rx_vl_asap7 failed on their 1,534-byte frame (rx_octets 10,935 against 10,949); tb_rx_err
+(1,519 bytes) passed. formal_sva_host_commit failed on ``a_transition_window`` at 21,633 ns and
+``formal_host_commit.prove`` ended UNKNOWN on it (``dv/formal/README.rst``). tb_tx_pause,
+tb_tx_pause_station, tb_commit and tb_rx_rate_cable passed with the changed testbench and
+model.
+
+Runs on this branch, both mends in the design: tb_commit_transition passes in 3.8 s (last read
+set 504 ns, first clear 644 ns after the cycle start), tb_rx_oversize 16.6 s, unit_rx_mac
+0.02 s (23 s build), tb_rx_vl 10.8 s and tb_rx_vl_asap7 11.5 s pass; formal_sva_host_commit
+passes (65 commits, 27 swaps, 27 TRANSITION ends, 25 releases, 33,501 cycles of DONE held after
+TRANSITION) and ``formal_host_commit`` prove (5 s) and cover (3 s) pass. tb_pause_sweep_1g
+fails in 7.9 s: 9 of 54 PAUSEs with a BE start 750-873 ns after the PAUSE end;
+tb_pause_sweep_100m fails in 31.2 s: 9 of 24 with 7,277-8,424 ns; tb_pause_sweep_10g passes
+in 2.7 s (108.4 ns worst, 42 of 56 PAUSEs with a frame in progress). With the scheduler's
+decision gate (``txm_sch_ahead_ok``) merged on a scratch copy, all three pass: worst
+564.1 ns (1G, 37 of 54 with a frame in progress), 5,028.3 ns (100M, 16 of 24) and 108.4 ns
+(10G), and tb_tx_pause passes. The other tests of ``make test`` were not run on this branch.
+
+PAUSE reaction corner cases
+---------------------------
+
+The last BE start after a PAUSE end (MAC unit, PAUSE and priority reaction: 151 / 737 ns at
+10G / 1G) in two cases its derivation does not cover by itself: frames the MAC pads after their
+stream has ended, and old-rate bytes still ahead of a new-rate frame after a commit. Cases from
+``dv/tests/gen/gen_pause_corner.py``, make fragment ``dv/tb/pause_corner.mk``, checks of
+``pause_check`` and ``pause_sweep`` (above): every BE start inside a hold later than the bound at
+the port's rate then is an error, a frame waiting at the hold's end starts within the bound, and
+MEASURED gives the latest start in a hold at the bound of that start's rate.
+
+=====================  ==========  ==============================================  =========
+test                   config      what                                            case
+=====================  ==========  ==============================================  =========
+tb_pause_short_10g     bench 10G   bursts of ten BE host frames of 1 to 16 bytes   short
+                                   (one and two beats, lengths drawn afresh each
+                                   burst, the MAC pads each to 60), the channels
+                                   in turn; a PAUSE of 16 quanta whose end steps
+                                   2 ns over two frame periods (134 ns) from the
+                                   fourth frame's predicted start less the bound
+                                   (67 PAUSEs); bound 151 ns (150.2 by the terms)
+tb_pause_short_1g      bench 1G    the same at 1G: 3 quanta, steps of 16 ns over   short
+                                   1,344 ns (84 PAUSEs), bound 737 ns
+tb_pause_rate_1g       bench 1G    IC_DUR 10 us; commits swap both channels from   rate
+                       to 10G      1G to 10G and back every two cycles (30 to
+                                   10G). The 1G bank's TT frame (205 bytes,
+                                   RESERVE 600 ns before the boundary) still on
+                                   the line 1.2 us past the swap; three BE frames
+                                   written behind it, held by the armed boundary;
+                                   a 10G PAUSE of 60 quanta ending 60 to 1,800 ns
+                                   after the swap in steps of 60 (ch1 30 ns
+                                   later), a BE frame written inside each hold;
+                                   the 10G bank's TT at 2.5 us; bound 151 ns.
+                                   TT launch windows, lateness counters and the
+                                   scoreboard (no frame lost, duplicated or cut)
+                                   as in every test
+tb_pause_rate_100m     bench 100M  the same from 100M: IC_DUR 20 us, TT frame of   rate
+                       to 10G      65 bytes 2 us before the boundary (4.8 us past
+                                   it), 200 quanta, PAUSE ends 60 to 5,460 ns
+                                   after the swap in steps of 300 (ch1 150 ns
+                                   later, 19 commits to 10G), the 10G bank's TT
+                                   at 6 us
+=====================  ==========  ==============================================  =========
+
+The fine steps come from the specification's figures (idle decision to /S/, 84 line bytes per
+padded frame, the old frame's wire time), not from the design. The rate cases send the PAUSE at
+10G once the new adapter is open (a 72-byte PAUSE takes 57.6 ns, so the first end is 60 ns after
+the swap), so its quanta and the bound are both of the new rate.
+
+Runs (seeds of the make fragment, CPU s of the run, the bench build shared). On this design:
+tb_pause_short_10g 3.8 s fails: 69 BE starts past the bound in 58 of 67 PAUSEs, the latest
+272.7 ns after the PAUSE end; tb_pause_short_1g 17.3 s fails: 98 starts in all 84 PAUSEs, up to
+1,517.4 ns; tb_pause_rate_1g 55.6 s fails: a 10G BE frame decided behind the 1G frame's stream
+starts up to 483.3 ns after the PAUSE end (11 PAUSEs, ending 660 to 990 ns after the swap);
+tb_pause_rate_100m 73.2 s fails: up to 3,649.9 ns (24 PAUSEs, ending 60 to 3,510 ns after it).
+Apart from these starts no error: every TT frame inside its launch window, counters equal to
+the model's, no frame lost, duplicated or cut. With the changed line model and sweep report,
+on the design before the TRANSITION, oversize and transmit-queue mends: tb_tx_rate,
+tb_commit_load, tb_sync_loss_launch, tb_tx_pause and tb_pause_sweep_10g pass, tb_pause_sweep_1g
+fails as listed; on this design tb_tx_rate and tb_sync_loss_launch pass again.
+
+With the scheduler's decision gate and the MAC's ahead flag (commits 46855a1, cded8a7, 0aa7847)
+merged on a scratch copy: tb_pause_short_10g passes (120.1 ns worst, 67 PAUSEs with a frame in
+progress), tb_pause_short_1g passes (666.0 ns, 81 of 84), tb_pause_rate_1g passes (88.1 ns, 9
+of 60). tb_pause_rate_100m (55.6 s) fails: with PAUSE ends 3,060 to 3,510 ns after the swap a
+10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 PAUSEs), nothing else. The excess
+(up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists with the gate
+(the first frame at the new rate waits for the old adapter to take the idle end of the last
+IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep did not show
+that limit's 136 ns. Not run: the flight configuration, short frames at 100M, a commit from 10G
+to a slower rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed adapter).
+
 Mutants
 -------
 
@@ -1830,9 +2119,10 @@ test                    config   checks
 unit_rx_mac             bench    km_rx_mac at 10G against the receive error table: fragments
                                  of 1-12 bytes after good frames (4 bytes or fewer not
                                  delivered, 5 and more delivered flagged runt), runts with
-                                 bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS;
-                                 per frame the rx event's octets and its one error, the
-                                 delivered bytes and flags; FCS by zlib
+                                 bad FCS, 64, 65, 100 and 1,518 bytes with good and bad FCS,
+                                 oversize frames up to 2,047 bytes; per frame the rx event's
+                                 octets and its one error, the delivered bytes and flags; FCS
+                                 by zlib
 unit_phy_rx_gearbox     bench    km_phy_rx_gearbox: 200 GMII/MII frames of 1-80 bytes under
                                  random input gaps and output holds; every word against the
                                  XGMII layout (start word, bytes from lane 0, /T/, /I/ control

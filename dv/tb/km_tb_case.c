@@ -352,6 +352,12 @@ int tb_load_case(const char *path) {
       }
       if (n->t_rel > tb.last_stim) tb.last_stim = n->t_rel;
       tb.nnet++;
+    } else if (!strcmp(kind, "chen")) {
+      // 'chen <t> <mask> [<sweep>]': CH_EN written with mask at t, or t after the enable
+      // ('enable+<t>'); a disable naming a sweep (rc0..rc3, be) follows that queue's last frame
+      tb_chen_add(a, (int)strtol(b, NULL, 0), c3);
+    } else if (!strcmp(kind, "ptrial")) {
+      tb_preempt_add(line);
     } else if (!strcmp(kind, "load")) {
       load_stream(line);
     } else if (!strcmp(kind, "peer")) {
@@ -451,7 +457,9 @@ int tb_load_case(const char *path) {
       else if (!strcmp(a, "pause_check")) {
         tb.txchk.pause_check = 1;
         tb.txchk.pause_slack = (double)v;
-      } else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
+      } else if (!strcmp(a, "pause_sweep")) tb.txchk.pause_sweep = (int)v;
+      else if (!strcmp(a, "trans_poll")) tb.cm.trans_poll = (uint32_t)v;
+      else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;
       else if (!strcmp(a, "expect_abort")) tb.txchk.expect_abort = (int)v;
       else if (!strcmp(a, "host_sync")) tb.host_sync = (int)v;
@@ -460,6 +468,7 @@ int tb_load_case(const char *path) {
       } else if (tb_cmtload_opt(a, v)) {
       } else if (tb_early_opt(a, v)) {
       } else if (tb_vlpoll_opt(a, v)) {
+      } else if (tb_chen_opt(a, v)) {
       } else if (tb_line_opt(a, v)) {
       } else if (tb_phy_opt(a, line) || tb_diag_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;

@@ -65,16 +65,7 @@ module km_buf_txq
   localparam int CLS_BE = 2;
   localparam int NUM_CLS = 3;
   localparam int Q_W = $clog2(NUM_TXQ);
-  localparam int DFIFO_DEPTH = 4;
-  localparam int DFIFO_AW = $clog2(DFIFO_DEPTH);
   localparam int NUM_RSRC = 4;  // release sources: ring, command, done, list
-
-  typedef struct packed {
-    logic     aborted;
-    km_src_e  src;
-    km_cell_t head;
-    km_len_t  len;
-  } done_ent_t;
 
   typedef enum logic [1:0] {
     R_INIT,
@@ -172,6 +163,9 @@ module km_buf_txq
   assign ring_pop_req = ttpop_vld_i && !pop_hold_i;
   assign ring_issue = (ring_state_q == R_IDLE) && (rrel_cnt_q == '0) &&
       (ring_pop_req || ring_push_tt || flush_vld_i || stl_vld_i);
+  // The settle goes ahead of the disable flush: its VL is locked for pops and pushes on every
+  // channel until it ends, and SETTLE_MAX leaves no room for a sweep; the flush takes the
+  // cycles between a settle's probe and write.
   always_comb begin
     if (ring_pop_req) begin
       ring_op_sel = RO_POP;
@@ -179,12 +173,12 @@ module km_buf_txq
     end else if (ring_push_tt) begin
       ring_op_sel = RO_PUSH;
       ring_vl_sel = push_i.vl;
-    end else if (flush_vld_i) begin
-      ring_op_sel = RO_FLUSH;
-      ring_vl_sel = flush_vl_i;
-    end else begin
+    end else if (stl_vld_i) begin
       ring_op_sel = stl_i.probe ? RO_PROBE : RO_WRITE;
       ring_vl_sel = stl_i.vl;
+    end else begin
+      ring_op_sel = RO_FLUSH;
+      ring_vl_sel = flush_vl_i;
     end
   end
   assign ttpop_rdy_o = ring_issue && (ring_op_sel == RO_POP);
@@ -421,8 +415,20 @@ module km_buf_txq
       .cnt_o(lq_cnt)
   );
 
+  // A head the scheduler sees changes only by its command: the flush and a requeue go while
+  // the queue's head is hidden from it and no command is in flight, so a command always pops
+  // the head it was decided on.
+  logic               ch_en_q;
+  logic [NUM_TXQ-1:0] rq_hide;  // an aborted frame of the queue waits in the done FIFO
+  logic               cmd_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ch_en_q <= 1'b0;
+    else ch_en_q <= ch_en;
+  end
+
   for (genvar q = 0; q < NUM_TXQ; q++) begin : g_qhead
-    assign qhead_o[q].vld = lq_head_vld[q];
+    assign qhead_o[q].vld = lq_head_vld[q] && ch_en_q && !rq_hide[q];
     assign qhead_o[q].len = lq_head_info[q];
   end
 
@@ -436,6 +442,7 @@ module km_buf_txq
   logic       cmd_pop_empty;
 
   assign cmd_rdy_o = (cmd_state_q == CS_IDLE);
+  assign cmd_idle = (cmd_state_q == CS_IDLE) && !cmd_vld_i;
   assign cmd_pop_req = (cmd_state_q == CS_POP);
   assign cmd_pop_empty = cmd_pop_req && !lq_head_vld[src_q(
       cmd_q.src
@@ -450,49 +457,33 @@ module km_buf_txq
   assign rsrc_head[RS_CMD] = cmd_head_q;
 
   // ---------------------------------------------------------------- done FIFO
-  done_ent_t [DFIFO_DEPTH-1:0] dfifo_q;
-  logic      [   DFIFO_AW-1:0] dfifo_wr_q;
-  logic      [   DFIFO_AW-1:0] dfifo_rd_q;
-  logic      [     DFIFO_AW:0] dfifo_cnt_q;
-  logic                        dfifo_push;
-  logic                        dfifo_pop;
-  done_ent_t                   done_cur;
-  logic                        done_any;
-  logic                        done_requeue;
-  logic                        done_front_gnt;
+  logic         dfifo_push;
+  logic         dfifo_pop;
+  logic         dfifo_full;
+  km_done_ent_t done_cur;
+  logic         done_any;
+  logic         done_requeue;
+  logic         done_front_gnt;
 
-  assign dfifo_push = done_vld_i && (done_i.src != KM_SRC_PCF) &&
-      (dfifo_cnt_q != (DFIFO_AW + 1)'(DFIFO_DEPTH));
-  assign done_ovf_o = done_vld_i && (done_i.src != KM_SRC_PCF) &&
-      (dfifo_cnt_q == (DFIFO_AW + 1)'(DFIFO_DEPTH));
-  assign done_cur = dfifo_q[dfifo_rd_q];
-  assign done_any = (dfifo_cnt_q != '0);
+  assign dfifo_push = done_vld_i && (done_i.src != KM_SRC_PCF) && !dfifo_full;
+  assign done_ovf_o = done_vld_i && (done_i.src != KM_SRC_PCF) && dfifo_full;
   // an aborted RC or BE replica keeps its reference and goes back to the head of its queue
   assign done_requeue = done_cur.aborted && ch_en && (done_cur.src != KM_SRC_TT);
   assign rsrc_vld[RS_DONE] = done_any && !done_requeue;
   assign rsrc_head[RS_DONE] = done_cur.head;
   assign dfifo_pop = done_front_gnt || rsrc_gnt[RS_DONE];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dfifo_wr_q  <= '0;
-      dfifo_rd_q  <= '0;
-      dfifo_cnt_q <= '0;
-    end else begin
-      if (dfifo_push) dfifo_wr_q <= dfifo_wr_q + 1'b1;
-      if (dfifo_pop) dfifo_rd_q <= dfifo_rd_q + 1'b1;
-      dfifo_cnt_q <= dfifo_cnt_q + (DFIFO_AW + 1)'(dfifo_push) - (DFIFO_AW + 1)'(dfifo_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dfifo_push) begin
-      dfifo_q[dfifo_wr_q].aborted <= done_i.aborted;
-      dfifo_q[dfifo_wr_q].src <= done_i.src;
-      dfifo_q[dfifo_wr_q].head <= done_i.head;
-      dfifo_q[dfifo_wr_q].len <= done_i.len;
-    end
-  end
+  km_buf_txdone u_done (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .push_i(dfifo_push),
+      .done_i(done_i),
+      .pop_i (dfifo_pop),
+      .any_o (done_any),
+      .full_o(dfifo_full),
+      .cur_o (done_cur),
+      .hide_o(rq_hide)
+  );
 
   // ---------------------------------------------------------------- list pushes, flush, q_drop
   logic               lq_push_req;
@@ -517,7 +508,9 @@ module km_buf_txq
       if (lq_cnt[q] != '0) flush_qi = Q_W'(q);
     end
   end
-  assign flush_req = !ch_en && (|lq_head_vld) && !list_rel_q && !flush_wait_q && !lq_push_req;
+  // off for a cycle already: no decision was made on a head it pops
+  assign flush_req = !ch_en && !ch_en_q && cmd_idle && (|lq_head_vld) && !list_rel_q &&
+      !flush_wait_q && !lq_push_req;
 
   // list operations, one per cycle: command pop, requeue, push, flush pop
   always_comb begin
@@ -532,7 +525,7 @@ module km_buf_txq
     if (cmd_pop_req && !cmd_pop_empty) begin
       lq_vld = 1'b1;
       lq_qi  = src_q(cmd_q.src);
-    end else if (done_any && done_requeue) begin
+    end else if (done_any && done_requeue && cmd_idle) begin
       lq_vld = 1'b1;
       lq_op = LQ_PUSH_FRONT;
       lq_qi = src_q(done_cur.src);
@@ -678,6 +671,8 @@ module km_buf_txq
   end
 
   // ---------------------------------------------------------------- events
-  assign qdrop_cnt_o   = 4'(ring_qdrop) + 4'(lq_qdrop) + 4'(flush_wait_q && lq_pop_vld);
+  // an aborted RC/BE replica released instead of requeued: its channel is disabled
+  assign qdrop_cnt_o   = 4'(ring_qdrop) + 4'(lq_qdrop) + 4'(flush_wait_q && lq_pop_vld) +
+      4'(rsrc_gnt[RS_DONE] && done_cur.aborted && (done_cur.src != KM_SRC_TT));
   assign ttflush_cnt_o = ring_flush_n;
 endmodule

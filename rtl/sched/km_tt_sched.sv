@@ -44,6 +44,7 @@ module km_tt_sched
     input  logic                                           txm_sch_paused_i,
     input  logic                                           txm_sch_held_sop_i,  // held /S/ formed
     input  logic                                           txm_sch_sop_lane4_i,  // ... on lane 4
+    input  logic                                           txm_sch_ahead_ok_i,  // MAC near empty
     input  logic                                           txm_all_done_vld_i,
     /* verilator lint_off UNUSEDSIGNAL */  // length is for the buffer and stats
     input  km_txdone_t                                     txm_all_done_i,
@@ -87,6 +88,7 @@ module km_tt_sched
   logic               abort_go;  // preempt the lower frame on the line
   logic               done_lower;
   logic [LOWER_W-1:0] done_idx;
+  logic               lower_hold;  // an aborted frame is not yet back at its queue's head
 
   assign done_lower = txm_all_done_vld_i && txm_all_done_i.src >= KM_SRC_RC0 &&
                       txm_all_done_i.src <= KM_SRC_BE;
@@ -484,6 +486,11 @@ module km_tt_sched
   logic                 held_go;
   logic [NUM_LOWER-1:0] lower_ok;
   logic [NUM_LOWER-1:0] hol_drop_ok;
+  logic [NUM_LOWER-1:0] qhead_vld;
+
+  for (genvar c = 0; c < NUM_LOWER; c++) begin : g_qhead_vld
+    assign qhead_vld[c] = buf_sch_qhead_i[c].vld;
+  end
 
   assign held_ready = held_vld && !held_blocked && !ent_new && launch_room;
   // A held frame leaves only when due, so an idle line stays open for lower frames until
@@ -493,8 +500,8 @@ module km_tt_sched
 
   always_comb begin
     for (int c = 0; c < NUM_LOWER; c++) begin
-      lower_ok[c] = run_arb && buf_sch_qhead_i[c].vld && cand_stable[c] && fit[c] &&
-                    commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
+      lower_ok[c] = run_arb && !lower_hold && buf_sch_qhead_i[c].vld && cand_stable[c] &&
+                    fit[c] && commit_fit[c] && preempt_fit[c] && !hol_exp[c] &&
                     !(c == BE_IDX && txm_sch_paused_i);
       hol_drop_ok[c] = run_arb && buf_sch_qhead_i[c].vld && hol_exp[c];
     end
@@ -517,10 +524,19 @@ module km_tt_sched
     end
   end
 
-  assign decide   = tx_idle && settled;
-  assign go_held  = decide && held_ready && held_go;
-  assign go_drop  = decide && !go_held && (hol_drop_ok != '0);
-  assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0);
+  // A lower frame is decided only while little is ahead of it, so it reaches the pins within the
+  // decision-to-/S/ bound (units/mac.rst): the MAC holds at most AHEAD_MAX line bytes and has
+  // started every frame, and the last held frame has left the PHY hold. Not part of lower_ok, so
+  // a RESERVE head still waits for a lower frame that fits.
+  logic held_hold;  // a held frame pushed may still wait for its launch in the PHY
+  logic lower_room;
+
+  assign lower_room = txm_sch_ahead_ok_i && !held_hold;
+
+  assign decide = tx_idle && settled;
+  assign go_held = decide && held_ready && held_go;
+  assign go_drop = decide && !go_held && (hol_drop_ok != '0);
+  assign go_lower = decide && !go_held && !go_drop && (lower_ok != '0) && lower_room;
 
   // ---------------------------------------------------------------- launch [T1]
   /* verilator lint_off UNUSEDSIGNAL */  // seen by the checker: one step per held frame
@@ -545,6 +561,7 @@ module km_tt_sched
       .held_sop_i   (txm_sch_held_sop_i),
       .sop_lane4_i  (txm_sch_sop_lane4_i),
       .room_o       (launch_room),
+      .hold_o       (held_hold),
       .step_o       (launch_step),
       .step_early_o (launch_early),
       .gray_o       (sch_phy_launch_gray_o)
@@ -599,6 +616,7 @@ module km_tt_sched
   km_sch_preempt u_preempt (
       .clk           (clk),
       .rst_n         (rst_n),
+      .run_i         (run_arb),
       .rate_i        (rate),
       .line_now_i    (line_now),
       .guard_pre_i   (guard_pre),
@@ -613,10 +631,13 @@ module km_tt_sched
       .done_idx_i    (done_idx),
       .done_head_i   (txm_all_done_i.head),
       .done_aborted_i(txm_all_done_i.aborted),
+      .head_vld_i    (qhead_vld),
+      .head_stable_i (cand_stable),
       .abort_go_o    (abort_go),
       .abort_o       (sch_txm_abort_o),
       .line_tail_o   (line_tail),
-      .restart_o     (restart)
+      .restart_o     (restart),
+      .lower_hold_o  (lower_hold)
   );
 
   // ---------------------------------------------------------------- line free for the sync engine
