@@ -36,9 +36,9 @@ Not built or not run
   CI command builds the tests with coverage, which adds to the 2-core time (below).
 * ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out clean under
   the port minimum delays and the sign-off gates: km_buf_dist, km_sync_log, km_sch_cmt,
-  km_rx_mac, km_time_base. Laid out clean only under the earlier constraints (one port delay for
-  minimum and maximum) and older RTL, not yet re-run: km_tx_mac, km_phy_if, km_rc_shaper (the
-  first with macros).
+  km_rx_mac, km_time_base, km_tx_mac. Laid out clean only under the earlier constraints (one
+  port delay for minimum and maximum) and older RTL, not yet re-run: km_phy_if, km_rc_shaper
+  (the first with macros).
   Not run, for lack of machine time (layouts of 6-140 min each at a load of 15-40,
   one at a time): km_redundancy, km_stats, km_ingress, the other parts of km_sync_engine,
   km_tt_sched and km_buf_mgr, and km_host_if, which was stopped twice for memory (once in

@@ -149,7 +149,7 @@ no sign-off gates) and are not yet re-run.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | km_time_base | 4b6a33e | 8,756 | 0 | 1,110 | 44.3 % | yes | 0 | +236.0 | +22.3 | +818.7 | +14.1 | 20 min | 3.6 GB |
 | km_rx_mac | 6f04d5a | 6,230 | 0 | 861 | 42.8 % | yes | 0 | +633.5 | +26.4 | +999.3 | +15.3 | 28 min | 3.1 GB |
-| km_tx_mac | – | 9,224 | 0 | 1,256 | 42.5 % | yes | 0 | +662.1 | +63.6 | +1,018.8 | +19.4 | 18 min | 4.3 GB |
+| km_tx_mac | 05f10c9 | 8,617 | 0 | 1,123 | 42.6 % | yes | 0 | +513.5 | +33.4 | +952.9 | +17.6 | 31 min | 3.9 GB |
 | km_phy_if | – | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
 | km_rc_shaper | – | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
 | km_buf_dist (of km_buf_mgr) | 4b6a33e | 479 | 0 | 52 | 51.6 % | yes | 0 | +434.9 | +23.8 | +587.1 | +21.0 | 5.8 min | 1.3 GB |
@@ -165,7 +165,7 @@ no sign-off gates) and are not yet re-run.
 
 Hold buffers the flow inserted (after CTS, after global routing): km_buf_dist 1 + 0, km_sync_log
 552 + 37 (its log RAM's write data comes straight from the unit's inputs), km_sch_cmt 45 + 2,
-km_rx_mac 2 + 0, km_time_base 49 + 0.
+km_rx_mac 2 + 0, km_time_base 49 + 0, km_tx_mac 33 + 0.
 
 km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
 CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin access of
