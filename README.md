@@ -263,7 +263,9 @@ it), the gate-level scripts and documents. Projected: about 145 min, over the
 8-core machine. The figures below come from it or from runs of their own, as said.
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
 `make lint` 73 s (commit b8c2a08).
-The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
+The synthesis figures above are of the earlier port constraints (one delay for minimum and
+maximum, so no port hold check could fail) and ran before the sign-off gates; neither
+configuration has been synthesized to its end under the present ones (known issues). The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
 `make mutants` (31 rows: 30 drawn faults and the fragment rule): the last full run was on the
 earlier table (28 min 30 s under `taskset -c 0,1`, cold cache: 26 killed, 2 equivalent, 2
 waived; k1 killed). The 14 rows since moved onto unit benches were run on their own with the new
