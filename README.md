@@ -140,7 +140,8 @@ included, fill and taps not); slack in ps, worst over the unit's clocks (per clo
 may add buffers up to half the unit's cells (`syn/hold_repair.tcl`; the flow stops at a fifth,
 too few where unit inputs drive RAM write pins with their 50 ps hold). Run time
 is the wall clock of `make pnr`, the unit's synthesis included; peak memory is the largest
-process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on. Layouts ran one
+process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on; each laid-out unit's files are the same on main
+at 05f10c9. Layouts ran one
 at a time on a machine shared with other work, which sets the run times. Rows without an RTL
 commit were laid out under the earlier constraints (one port delay for minimum and maximum,
 no sign-off gates) and are not yet re-run.
