@@ -225,9 +225,11 @@ Timing
 ------
 
 * ``make synth`` under the port minimum delays and the sign-off gates: not run to its end. The
-  bench run on main's RTL of 05f10c9 synthesized in 30 min (its yosys step 2.2 GB) and its
-  timing step's hold repair started at -475.8 ps (``gmii_txd_o``, the PHY's 0.5 ns hold, no
-  clock tree) over 1,726 endpoints; flight not started. The figures below are of the earlier
+  bench run on main's RTL of 05f10c9 synthesized in 30 min (its yosys step 2.2 GB; Yosys
+  counts 404,077 cells with the macros, before the timing step's buffering, so not the
+  table's count) and its timing step's hold repair started at -475.8 ps (``gmii_txd_o``, the
+  PHY's 0.5 ns hold, no clock tree) over 1,726 endpoints; it was stopped there, unfinished,
+  when the work stopped. Flight not started. The figures below are of the earlier
   constraints.
 * ``make synth`` (flight) on the RTL of commit b8c2a08, with the km_sch_late register stage:
   no negative slack at either corner, WC setup +87.3 ps (the commit sequencer's target into the
