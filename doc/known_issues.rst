@@ -266,6 +266,9 @@ Weaknesses
 * PHY unit, TRANSITION: the shortest gap behind an old-rate frame for which a new-rate frame is
   kept is given for XGMII behind MII only (kept from 200 ns, dropped at 0 to 128 ns); the other
   rate pairs were not measured.
+* Receive unit, Checks and counters: the table lists the MAC error flag after ``unknown_vl``,
+  ``addr_drop`` and the beat FIFO's ``no_buffer``, while the paragraph below it has a MAC error
+  count only its MAC counter, as km_ing_check does; the table's order was not changed.
 * The C model paces an RC VL by its BAG alone; the shaper sends at most one frame of a VL per
   pass (2 NUM_VL cycles, 4.1 us in flight). A case that offers one VL faster than that sees
   shaper drops the model does not expect (tb_chen_settle_flight's case is kept below that rate).
