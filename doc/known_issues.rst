@@ -54,7 +54,7 @@ Not built or not run
 * Mutants: no row is waived. The 14 rows once on top-level tests are on seven unit benches
   (``dv/unit/mutants``), each shown to kill its row; those benches run only in ``make mutants``
   (once, on the unmutated copy), not in ``make test``, so their coverage is not in the figures.
-  The 16 rows left on their tests were not run again under the changed script before the CI run.
+  The whole table ran in the CI run of commit 3db2ce4: 29 killed, 2 equivalent, none surviving.
 * ``dv/tests/gen/gen_commit_cases.py`` no longer writes five of its committed cases as they are
   (commit_ref_limit, commit_swap_pop, host_vl_range, wb_early, wb_reset carry LAUNCH_COMP 16,
   20, 100; the generator now writes 17, 21, 101). The committed cases were kept.
@@ -62,7 +62,8 @@ Not built or not run
   Measured once with 4 jobs on cores 2-7 of the loaded machine (two synthesis runs and the
   2-core CI beside it), from an empty cache: 27 min 49 s; 28 killed, 2 equivalent, 1 waived,
   0 survived.
-* CI time on 2 cores: not met after two attempts. Second measurement: ``.ci/run`` under
+* CI time on 2 cores: not met after two attempts, and not measured again on commit 3db2ce4 (its
+  CI run took 4,455 s unpinned on 8 cores, beside a layout and a synthesis). Second measurement: ``.ci/run`` under
   ``taskset -c 0,1`` on a clean clone of commit 8fa3e75 with an empty HOME, the other six cores
   running layouts, a gate-level build and test runs (load 11-20): lint 73 s, the bench and
   flight coverage builds 634 and 847 s side by side, and after 98 min 114 of the 196

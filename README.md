@@ -254,23 +254,18 @@ CI target), which adds to the 2-core time (known issues); the whole `make COVERA
 took 1 h 57 min with `JOBS=3` on the loaded machine.
 
 `.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`)
-under `taskset -c 0,1` on a clean clone of commit 8fa3e75 with an empty HOME (the other six
-cores running layouts, a gate-level build and test runs): lint clean in 73 s; after 98 min
-114 of the 196 tests had run, all passed; it had not ended when the work stopped, so the coverage,
-formal, elab and mutant figures of that run are not known. Later commits add the scheduler's
-projection fix and its bench rules (on that RTL: unit_tt_sched seeds 1-60, 17 top-level
-scheduler tests and 42 more top-level tests pass; the other 67 top-level tests were not run on
-it), the gate-level scripts and documents. Projected: about 145 min, over the
-90 allowed (known issues). The CI run of the previous commit that landed took 6,218 s on the
-8-core machine. The figures below come from it or from runs of their own, as said.
+on a clean clone of commit 3db2ce4 with an empty HOME, on the 8-core machine without pinning (a
+layout and a synthesis ran beside it for its first hour): passed in 4,455 s. lint clean; make
+test 208 passed, 0 failed, one listed known failure (tb_pause_rate_100m); coverage as above;
+formal 13 of 13 tasks; elab clean on both configurations; mutants 29 killed, 2 equivalent,
+none waived or surviving (1,060 s). Later commits change documents, the README and `syn/`
+only. The 2-core time under `taskset -c 0,1` was not measured on this commit; the last such
+measurement was projected at about 145 min (known issues).
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
 `make lint` 73 s (commit b8c2a08).
 The synthesis figures above are of the earlier port constraints (one delay for minimum and
 maximum, so no port hold check could fail) and ran before the sign-off gates; neither
 configuration has been synthesized to its end under the present ones (known issues). The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
-`make mutants` (31 rows: 30 drawn faults and the fragment rule): the last full run was on the
-earlier table (28 min 30 s under `taskset -c 0,1`, cold cache: 26 killed, 2 equivalent, 2
-waived; k1 killed). The 14 rows since moved onto unit benches were run on their own with the new
-script (2 jobs: 14 killed, 707 s), so no row is waived now; a full run on the new table has not
-ended (the 2-core CI above had not reached it).
+`make mutants` (31 rows: 30 drawn faults and the fragment rule), in the CI run above: 29
+killed, 2 proved equivalent by eqy, none waived.
 Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
