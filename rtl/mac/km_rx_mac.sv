@@ -177,24 +177,18 @@ module km_rx_mac
         end
         RX_DROP: begin
           // the cut frame's verdict stays in fin_q; its event waits for the end on the line
-          if (aw.start) begin
+          if (aw.start || !full_word) begin
+            // closed by a new /S/, which carries none of its octets, or by the end word
             fin_load = 1'b1;
             flush_nxt = 1'b1;
             fin_nxt = fin_q;
             fin_nxt.deliver = 1'b0;
             fin_nxt.report = 1'b1;
-            fin_nxt.octets = count_q;
-            start = 1'b1;
-          end else if (full_word) begin
-            count_nxt = octets_sat;
+            fin_nxt.octets = aw.start ? count_q : octets_sat;
+            start = aw.start;
+            st_nxt = RX_IDLE;  // a new /S/ goes on to RX_DATA below
           end else begin
-            fin_load = 1'b1;
-            flush_nxt = 1'b1;
-            fin_nxt = fin_q;
-            fin_nxt.deliver = 1'b0;
-            fin_nxt.report = 1'b1;
-            fin_nxt.octets = octets_sat;
-            st_nxt = RX_IDLE;
+            count_nxt = octets_sat;
           end
         end
         RX_DATA: begin
