@@ -1979,67 +1979,112 @@ ahead of it in the MAC.
 PAUSE reaction corner cases
 ---------------------------
 
-The last BE start after a PAUSE end (MAC unit, PAUSE and priority reaction: 151 / 737 ns at
-10G / 1G) in two cases its derivation does not cover by itself: frames the MAC pads after their
-stream has ended, and old-rate bytes still ahead of a new-rate frame after a commit. Cases from
-``dv/tests/gen/gen_pause_corner.py``, make fragment ``dv/tb/pause_corner.mk``, checks of
-``pause_check`` and ``pause_sweep`` (above): every BE start inside a hold later than the bound at
-the port's rate then is an error, a frame waiting at the hold's end starts within the bound, and
-MEASURED gives the latest start in a hold at the bound of that start's rate.
+The last BE start after a PAUSE end (MAC unit, PAUSE and priority reaction: 151 / 737 / 7,177 ns
+at 10G / 1G / 100M) in two cases its derivation does not cover by itself: frames the MAC pads
+after their stream has ended, and old-rate bytes still ahead of a new-rate frame after a commit.
+Cases from ``dv/tests/gen/gen_pause_corner.py``, make fragment ``dv/tb/pause_corner.mk``, checks
+of ``pause_check`` and ``pause_sweep`` (above): every BE start inside a hold later than the bound
+at the port's rate then is an error, a frame waiting at the hold's end starts within the bound,
+and MEASURED gives the latest start in a hold at the bound of that start's rate. With
+``pause_rate_case`` the run must also show its case, or it fails: a BE frame that is the first
+frame at the new rate after a swap, with an old-rate TT frame on the pins at the boundary,
+starts inside a hold whose PAUSE ended after the swap.
 
-=====================  ==========  ==============================================  =========
-test                   config      what                                            case
-=====================  ==========  ==============================================  =========
-tb_pause_short_10g     bench 10G   bursts of ten BE host frames of 1 to 16 bytes   short
-                                   (one and two beats, lengths drawn afresh each
-                                   burst, the MAC pads each to 60), the channels
-                                   in turn; a PAUSE of 16 quanta whose end steps
-                                   2 ns over two frame periods (134 ns) from the
-                                   fourth frame's predicted start less the bound
-                                   (67 PAUSEs); bound 151 ns (150.2 by the terms)
-tb_pause_short_1g      bench 1G    the same at 1G: 3 quanta, steps of 16 ns over   short
-                                   1,344 ns (84 PAUSEs), bound 737 ns
-tb_pause_rate_1g       bench 1G    IC_DUR 10 us; commits swap both channels from   rate
-                       to 10G      1G to 10G and back every two cycles (30 to
-                                   10G). The 1G bank's TT frame (205 bytes,
-                                   RESERVE 600 ns before the boundary) still on
-                                   the line 1.2 us past the swap; three BE frames
-                                   written behind it, held by the armed boundary;
-                                   a 10G PAUSE of 60 quanta ending 60 to 1,800 ns
-                                   after the swap in steps of 60 (ch1 30 ns
-                                   later), a BE frame written inside each hold;
-                                   the 10G bank's TT at 2.5 us; bound 151 ns.
-                                   TT launch windows, lateness counters and the
-                                   scoreboard (no frame lost, duplicated or cut)
-                                   as in every test
-tb_pause_rate_100m     bench 100M  the same from 100M: IC_DUR 20 us, TT frame of   rate
-                       to 10G      65 bytes 2 us before the boundary (4.8 us past
-                                   it), 200 quanta, PAUSE ends 60 to 5,460 ns
-                                   after the swap in steps of 300 (ch1 150 ns
-                                   later, 19 commits to 10G), the 10G bank's TT
-                                   at 6 us
-=====================  ==========  ==============================================  =========
+=======================  ==========  ==============================================  =========
+test                     config      what                                            case
+=======================  ==========  ==============================================  =========
+tb_pause_short_10g       bench 10G   bursts of ten BE host frames of 1 to 16 bytes   short
+                                     (one and two beats, lengths drawn afresh each
+                                     burst, the MAC pads each to 60), the channels
+                                     in turn; a PAUSE of 16 quanta whose end steps
+                                     2 ns over two frame periods (134 ns) from the
+                                     fourth frame's predicted start less the bound
+                                     (67 PAUSEs); bound 151 ns (150.2 by the terms)
+tb_pause_short_1g        bench 1G    the same at 1G: 3 quanta, steps of 16 ns over   short
+                                     1,344 ns (84 PAUSEs), bound 737 ns
+tb_pause_rate_1g         bench 1G    IC_DUR 10 us; commits swap both channels from   rate
+                         to 10G      1G to 10G and back every two cycles (30 to
+                                     10G). The 1G bank's TT frame (205 bytes,
+                                     RESERVE 600 ns before the boundary) still on
+                                     the line 1.2 us past the swap; three BE frames
+                                     written behind it, held by the armed boundary;
+                                     a 10G PAUSE of 60 quanta ending 60 to 1,800 ns
+                                     after the swap in steps of 60 (ch1 30 ns
+                                     later), a BE frame written inside each hold;
+                                     the 10G bank's TT at 2.5 us; bound 151 ns.
+                                     TT launch windows, lateness counters and the
+                                     scoreboard (no frame lost, duplicated or cut)
+                                     as in every test
+tb_pause_rate_100m       bench 100M  the same from 100M: IC_DUR 20 us, TT frame of   rate
+                         to 10G      65 bytes 2 us before the boundary (4.8 us past
+                                     it), 200 quanta, PAUSE ends 60 to 5,460 ns
+                                     after the swap in steps of 300 (ch1 150 ns
+                                     later, 19 commits to 10G), the 10G bank's TT
+                                     at 6 us
+tb_pause_rate_10g_1g     bench 10G   the same from 10G to 1G, ``pause_rate_case``:   rate
+                         to 1G       IC_DUR 10 us, the 10G bank's TT frame of 1,205
+                                     bytes 100 ns before the boundary (870 ns past
+                                     it), a 1G PAUSE of 10 quanta ending 600 to
+                                     1,400 ns after the swap in steps of 40 (ch1
+                                     20 ns later, 21 commits to 1G), the 1G bank's
+                                     TT of 65 bytes at 3.5 us; bound 737 ns
+tb_pause_rate_10g_100m   bench 10G   the same to 100M: IC_DUR 40 us, 7 quanta at     rate
+                         to 100M     100M, PAUSE ends 5,800 (just past the 5,760 ns
+                                     a 100M PAUSE takes) to 7,400 ns in steps of 200
+                                     (9 commits to 100M), the 100M bank's TT of 65
+                                     bytes at 30 us; bound 7,177 ns
+tb_pause_rate_1g_100m    bench 1G    the same from 1G to 100M: IC_DUR 40 us, the 1G  rate
+                         to 100M     bank's TT frame of 1,205 bytes 2 us before the
+                                     boundary (7.7 us past it), 7 quanta, PAUSE
+                                     ends 5,800 to 9,000 ns in steps of 100 (ch1
+                                     50 ns later, 33 commits to 100M), the 100M
+                                     bank's TT of 65 bytes at 30 us; bound 7,177 ns
+tb_pause_rate_100m_1g    bench 100M  tb_pause_rate_100m's frames to 1G with          rate
+                         to 1G       ``pause_rate_case``: 20 quanta at 1G, PAUSE
+                                     ends 2,400 to 5,400 ns in steps of 50 (ch1
+                                     25 ns later, 61 commits to 1G), the 1G bank's
+                                     TT at 8 us; bound 737 ns
+=======================  ==========  ==============================================  =========
 
 The fine steps come from the specification's figures (idle decision to /S/, 84 line bytes per
 padded frame, the old frame's wire time), not from the design. The rate cases send the PAUSE at
-10G once the new adapter is open (a 72-byte PAUSE takes 57.6 ns, so the first end is 60 ns after
-the swap), so its quanta and the bound are both of the new rate.
+the new rate once the new adapter is open (a 72-byte PAUSE takes 57.6 / 576 / 5,760 ns at 10G /
+1G / 100M, so the first end is that far after the swap), so its quanta and the bound are both
+of the new rate. A new bank at a slower rate gets a short TT frame (the old bank's long one
+would fill its cycle), dispatched after the first BE frame behind the old frame has room.
 
-Results (seeds of the make fragment): tb_pause_short_10g passes at 120.1 ns worst (67 of 67
-PAUSEs with a frame in progress), tb_pause_short_1g at 666.0 ns (81 of 84) and
-tb_pause_rate_1g at 88.1 ns (9 of 60); the short cases catch a decision made while a short
-frame's pad is still to frame, the rate case one made behind old-rate words. tb_pause_rate_100m
-fails, a known failure (``known_issues.rst``): with PAUSE ends 3,060 to 3,510 ns after the swap
-a 10G BE frame starts 228.5 to 634.1 ns after the PAUSE end (4 of 38 PAUSEs), nothing else.
-The excess (up to 483 ns, under one 8-byte word at 100M) fits the limit the MAC unit lists
-(the first frame at the new rate waits for the old adapter to take the idle end of the last
-IFG, up to 1,360 ns from 100M); it was not traced further. The 1G-to-10G sweep does not show
-that limit's 136 ns. With these, tb_tx_pause, tb_rc_prio (0 inversions, slack 1,038 ns),
-tb_commit_load (52 of 52 commits on the named cycle), unit_tt_sched and tb_tx_tt_10g pass; the
-rest of ``make test`` (tb_tx_rate, tb_sync_loss_launch and tb_rx_vl_asap7 among them) was not
-run on this design. Not covered: the flight configuration, short frames at 100M, a commit
-from 10G to a slower rate, PAUSE ends before the swap (a 10G PAUSE there meets a closed
-adapter).
+Results (seeds of the make fragment; run times wall-clock on the shared machine):
+tb_pause_short_10g passes at 120.1 ns worst (67 of 67 PAUSEs with a frame in progress, 13 s),
+tb_pause_short_1g at 666.0 ns (81 of 84, 38 s) and tb_pause_rate_1g at 88.1 ns (9 of 60,
+132 s); the short cases catch a decision made while a short frame's pad is still to frame, the
+rate case one made behind old-rate words. tb_pause_rate_100m fails (165 s), a known failure
+(``known_issues.rst``): with PAUSE ends 3,060 to 3,510 ns after the swap a 10G BE frame starts
+228.5 to 634.1 ns after the PAUSE end (4 of 38 PAUSEs), nothing else. The excess (up to 483 ns,
+under one 8-byte word at 100M) fits the limit the MAC unit lists (the first frame at the new
+rate waits for the old adapter to take the idle end of the last IFG, up to 1,360 ns from 100M);
+it was not traced further. The 1G-to-10G sweep does not show that limit's 136 ns. With these,
+tb_tx_pause, tb_rc_prio (0 inversions, slack 1,038 ns), tb_commit_load (52 of 52 commits on the
+named cycle), unit_tt_sched and tb_tx_tt_10g pass; the rest of ``make test``
+(tb_sync_loss_launch and tb_rx_vl_asap7 among them) was not run on this design.
+
+The other pairs: ``make run_tb_pause_rate_10g_1g`` passes at 499.8 ns worst against 737 (6 of 42
+PAUSEs with a frame in progress; 5 BE frames behind the 10G frame in a hold, latest 85.7 ns after
+the PAUSE end; 47 s), ``make run_tb_pause_rate_1g_100m`` at 206.1 ns against 7,177 (6 of 66; 6
+behind the 1G frame, latest 206.1 ns; 360 s) and ``make run_tb_pause_rate_100m_1g`` at 690.3 ns
+against 737 (47 of 122; 27 behind the 100M frame, latest 690.3 ns, the figure growing by the
+sweep's step as the PAUSE end moves earlier until the frame is held; 221 s). The same wait for the
+old adapter that fails tb_pause_rate_100m stays under the 1G bound, with 47 ns to spare.
+``make run_tb_pause_rate_10g_100m`` fails its case (104 s), a known failure: a 100M PAUSE ends
+5.8 us after the swap at the earliest, and the BE frame behind the 10G frame (870 ns past the
+boundary) starts about 1.0 us after it, so no PAUSE meets it (0 of 18; the latest BE start in a
+hold, 3,205.9 ns, is behind a 100M BE frame). With these, the pause sweeps pass as before
+(tb_pause_sweep_10g / 1g / 100m at 108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause (holds 204.22
+/ 153.67 / 54.21 us), tb_tx_pause_station and tb_tx_rate, which share the BE destination test with
+``pause_rate_case`` in ``km_tb_txchk.c``. Not covered: the flight configuration, short frames at
+100M, PAUSE ends before the swap (a PAUSE of the new rate there meets a closed adapter), and a
+PAUSE of the old rate taken by the old adapter during TRANSITION (the MAC loads its quanta in bit
+times of the port rate, ``units/mac.rst``; the testbench counts them at the receiving adapter's
+rate).
 
 Mutants
 -------

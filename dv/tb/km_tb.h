@@ -156,6 +156,15 @@ typedef struct {
                                        BE required on the other channel meanwhile */
   int npause[KMM_MAX_CH];
   tb_pause_t pause[KMM_MAX_CH][TB_MAX_PAUSE];
+  int pause_rate_case;              /* opt pause_rate_case 1: a BE frame decided behind an
+                                       old-rate frame across a swap must start inside a hold
+                                       that ends after the swap */
+  double swap_t;                    /* the model's last rate boundary seen, DUT ns */
+  int behind_old[KMM_MAX_CH];       /* an old-rate TT frame was on the pins at that boundary */
+  int first_new_seen[KMM_MAX_CH];   /* the first frame at the new rate has started since */
+  int first_new_be[KMM_MAX_CH];     /* it is BE and not yet judged against the holds */
+  int rate_case_n;
+  double rate_case_worst;           /* latest such start after its PAUSE end, ns */
   int be_drop;                      /* opt be_drop 1 q_drop, 2 hol_drop: missing BE replicas */
   int be_drop_len;                  /* opt be_drop_len: only frames at least this long */
   uint64_t be_dropped[KMM_MAX_CH];

@@ -458,6 +458,7 @@ int tb_load_case(const char *path) {
         tb.txchk.pause_check = 1;
         tb.txchk.pause_slack = (double)v;
       } else if (!strcmp(a, "pause_sweep")) tb.txchk.pause_sweep = (int)v;
+      else if (!strcmp(a, "pause_rate_case")) tb.txchk.pause_rate_case = (int)v;
       else if (!strcmp(a, "trans_poll")) tb.cm.trans_poll = (uint32_t)v;
       else if (!strcmp(a, "be_drop")) tb.txchk.be_drop = (int)v;
       else if (!strcmp(a, "be_drop_len")) tb.txchk.be_drop_len = (int)v;

@@ -93,9 +93,55 @@ static void prio_check(int ch, int level, double sof, const kmm_frame_t *f) {
   }
 }
 
+/* the frame whose destination is on the pins at that rate is BE: no VL, no PAUSE */
+static int be_dest(int ch, int rate) {
+  uint64_t dest = 0;
+  for (int i = 0; i < 6; i++) dest = dest << 8 | tb.txbuf[ch][rate][i];
+  return (uint32_t)(dest >> 16) != tb.es.cfg.ct_marker && dest != 0x0180C2000001ull;
+}
+
+/* opt pause_rate_case: at each rate boundary of the model, the channels with an old-rate VL (TT)
+ * frame still on the pins; a BE frame that is then the first at the new rate was decided
+ * behind it. */
+static void rate_case_swap(void) {
+  const kmm_es_t *es = &tb.es;
+  if (!es->old_valid || (double)es->switch_t == chk->swap_t || tb.now_dut < (double)es->switch_t)
+    return;
+  chk->swap_t = (double)es->switch_t;
+  for (int ch = 0; ch < es->cfg.num_ch; ch++) {
+    int old = es->old_cfg->rate[ch];
+    chk->behind_old[ch] = old != es->cfg.rate[ch] && tb.quiet.tx_on[ch][old] && !be_dest(ch, old);
+    chk->first_new_seen[ch] = 0;
+    chk->first_new_be[ch] = 0;
+  }
+}
+
+static void rate_case_sof(int ch, int rate) {
+  if (!chk->behind_old[ch] || chk->first_new_seen[ch] || rate != tb.es.cfg.rate[ch] ||
+      tb.now_dut <= chk->swap_t)
+    return;
+  chk->first_new_seen[ch] = 1;
+  chk->first_new_be[ch] = be_dest(ch, rate);
+}
+
+/* that BE frame, judged at its end: the case is met when it started inside a hold whose PAUSE
+ * ended after the swap */
+static void rate_case_be(int ch, double sof) {
+  chk->first_new_be[ch] = 0;
+  for (int i = 0; i < chk->npause[ch]; i++) {
+    const tb_pause_t *p = &chk->pause[ch][i];
+    if (p->start <= chk->swap_t || sof <= p->start || sof >= p->end) continue;
+    chk->rate_case_n++;
+    chk->rate_case_worst = fmax(chk->rate_case_worst, sof - p->start);
+    printf("tb: ch%d: BE frame behind the old-rate frame across the swap at %.0f ns started "
+           "%.1f ns into PAUSE %d\n", ch, chk->swap_t, sof - p->start, i);
+  }
+}
+
 static void pause_be_start(int ch, double sof) {
   const kmm_cfg_t *c = &tb.es.cfg;
   double hold_slack = tb_txchk_hold_slack(c->rate[ch]);
+  if (chk->first_new_be[ch] && sof > chk->swap_t) rate_case_be(ch, sof);
   for (int o = 0; o < c->num_ch; o++)
     for (int i = 0; i < chk->npause[o]; i++) {
       tb_pause_t *p = &chk->pause[o][i];
@@ -242,6 +288,7 @@ void tb_txchk_be_dropped(void) {
 
 void tb_txchk_poll(void) {
   kmm_es_t *es = &tb.es;
+  if (chk->pause_rate_case) rate_case_swap();
   es->be_queue_rules = chk->be_drop == 3;
   if (!es->be_queue_rules) return;
   es->be_hol_slack = TB_HOL_SLACK_NS;
@@ -258,10 +305,9 @@ void tb_txchk_be_taken(int ch, double sof) {
 /* a BE frame starting on the pins is its queue's head; its timer has stopped */
 void tb_txchk_sof(int ch, int rate) {
   kmm_es_t *es = &tb.es;
+  if (chk->pause_rate_case) rate_case_sof(ch, rate);
   if (!es->be_queue_rules || !es->be_exp[ch].head) return;
-  uint64_t dest = 0;
-  for (int i = 0; i < 6; i++) dest = dest << 8 | tb.txbuf[ch][rate][i];
-  if ((uint32_t)(dest >> 16) != es->cfg.ct_marker && dest != 0x0180C2000001ull) {
+  if (be_dest(ch, rate)) {
     kmm_txexp_t *h = es->be_exp[ch].head;
     h->on_wire = 1;
     h->t_end = (uint64_t)(tb.now_dut + (8 + h->f.len) * byte_ns(rate));
@@ -381,6 +427,14 @@ void tb_txchk_final(void) {
              worst_slack, n, in_progress);
       if (in_progress == 0)
         tb_error("pause sweep: no BE frame started inside a hold: the stimulus misses its case");
+    }
+    if (chk->pause_rate_case) {
+      printf("tb: pause rate case: %d BE frames decided behind an old-rate TT frame across a swap "
+             "started inside a hold that ended after it, latest %.1f ns after the PAUSE end\n",
+             chk->rate_case_n, chk->rate_case_n ? chk->rate_case_worst : 0.0);
+      if (chk->rate_case_n == 0)
+        tb_error("pause_rate_case: no BE frame decided behind an old-rate TT frame across a swap "
+                 "started inside a hold that ended after the swap: the stimulus misses its case");
     }
   }
   if (chk->shuffle_n)

@@ -1,7 +1,8 @@
 # PAUSE reaction corner cases: back-to-back BE frames of 1 to 16 bytes under a swept PAUSE, and a
-# slow-to-10G commit with an old-rate TT frame across the boundary, BE behind it and a PAUSE
-# ending after the swap; cases from dv/tests/gen/gen_pause_corner.py.
+# port-rate commit with an old-rate TT frame across the boundary, BE behind it and a PAUSE at the
+# new rate ending after the swap; cases from dv/tests/gen/gen_pause_corner.py.
 TESTS += tb_pause_short_10g tb_pause_short_1g tb_pause_rate_1g tb_pause_rate_100m
+TESTS += tb_pause_rate_10g_1g tb_pause_rate_10g_100m tb_pause_rate_1g_100m tb_pause_rate_100m_1g
 
 run_tb_pause_short_10g:
 	$(call tb_run,tb_pause_short_10g,$(TB_BENCH),pause_short_10g.txt,+seed=121)
@@ -14,3 +15,15 @@ run_tb_pause_rate_1g:
 
 run_tb_pause_rate_100m:
 	$(call tb_run,tb_pause_rate_100m,$(TB_BENCH),pause_rate_100m.txt,+seed=124)
+
+run_tb_pause_rate_10g_1g:
+	$(call tb_run,tb_pause_rate_10g_1g,$(TB_BENCH),pause_rate_10g_1g.txt,+seed=125)
+
+run_tb_pause_rate_10g_100m:
+	$(call tb_run,tb_pause_rate_10g_100m,$(TB_BENCH),pause_rate_10g_100m.txt,+seed=126)
+
+run_tb_pause_rate_1g_100m:
+	$(call tb_run,tb_pause_rate_1g_100m,$(TB_BENCH),pause_rate_1g_100m.txt,+seed=127)
+
+run_tb_pause_rate_100m_1g:
+	$(call tb_run,tb_pause_rate_100m_1g,$(TB_BENCH),pause_rate_100m_1g.txt,+seed=128)
