@@ -17,12 +17,6 @@ counted. Any other failure of a listed test counts, as does a missing result.
   last IFG in the packer (counting it held lower frames off until the next held frame); the
   first new-rate frame then waits for the old adapter to take that word, up to 1,360 ns from
   100M (``units/mac.rst``). The same case from 1G (tb_pause_rate_1g) passes.
-* tb_pause_rate_10g_100m (``pause_rate_case``): the test cannot reach its case, whatever the
-  design. A PAUSE at 100M takes 5,760 ns on the line and the 100M adapter opens at the swap, so
-  a hold ends 5.8 us after the swap at the earliest; the BE frame decided behind the 10G TT frame
-  across the boundary (870 ns past it, 1.2 us for a maximum frame) starts about 1.0 us after the
-  swap. 0 of 18 PAUSEs met one (seed 126); no BE start in a hold passed the 7,177 ns bound
-  (latest 3,205.9 ns). The other pairs from and to a slower rate pass.
 
 Not built or not run
 --------------------

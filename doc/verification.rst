@@ -2028,11 +2028,6 @@ tb_pause_rate_10g_1g     bench 10G   the same from 10G to 1G, ``pause_rate_case`
                                      1,400 ns after the swap in steps of 40 (ch1
                                      20 ns later, 21 commits to 1G), the 1G bank's
                                      TT of 65 bytes at 3.5 us; bound 737 ns
-tb_pause_rate_10g_100m   bench 10G   the same to 100M: IC_DUR 40 us, 7 quanta at     rate
-                         to 100M     100M, PAUSE ends 5,800 (just past the 5,760 ns
-                                     a 100M PAUSE takes) to 7,400 ns in steps of 200
-                                     (9 commits to 100M), the 100M bank's TT of 65
-                                     bytes at 30 us; bound 7,177 ns
 tb_pause_rate_1g_100m    bench 1G    the same from 1G to 100M: IC_DUR 40 us, the 1G  rate
                          to 100M     bank's TT frame of 1,205 bytes 2 us before the
                                      boundary (7.7 us past it), 7 quanta, PAUSE
@@ -2074,10 +2069,9 @@ behind the 1G frame, latest 206.1 ns; 360 s) and ``make run_tb_pause_rate_100m_1
 against 737 (47 of 122; 27 behind the 100M frame, latest 690.3 ns, the figure growing by the
 sweep's step as the PAUSE end moves earlier until the frame is held; 221 s). The same wait for the
 old adapter that fails tb_pause_rate_100m stays under the 1G bound, with 47 ns to spare.
-``make run_tb_pause_rate_10g_100m`` fails its case (104 s), a known failure: a 100M PAUSE ends
-5.8 us after the swap at the earliest, and the BE frame behind the 10G frame (870 ns past the
-boundary) starts about 1.0 us after it, so no PAUSE meets it (0 of 18; the latest BE start in a
-hold, 3,205.9 ns, is behind a 100M BE frame). With these, the pause sweeps pass as before
+From 10G to 100M the case cannot be formed, so no test has it: a 100M PAUSE ends 5.8 us after
+the swap at the earliest, and the BE frame behind the 10G frame (870 ns past the boundary)
+starts about 1.0 us after it (a trial run of that shape, seed 126: 0 of 18 PAUSEs met one). With these, the pause sweeps pass as before
 (tb_pause_sweep_10g / 1g / 100m at 108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause (holds 204.22
 / 153.67 / 54.21 us), tb_tx_pause_station and tb_tx_rate, which share the BE destination test with
 ``pause_rate_case`` in ``km_tb_txchk.c``. Not covered: the flight configuration, short frames at

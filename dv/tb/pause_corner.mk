@@ -2,7 +2,7 @@
 # port-rate commit with an old-rate TT frame across the boundary, BE behind it and a PAUSE at the
 # new rate ending after the swap; cases from dv/tests/gen/gen_pause_corner.py.
 TESTS += tb_pause_short_10g tb_pause_short_1g tb_pause_rate_1g tb_pause_rate_100m
-TESTS += tb_pause_rate_10g_1g tb_pause_rate_10g_100m tb_pause_rate_1g_100m tb_pause_rate_100m_1g
+TESTS += tb_pause_rate_10g_1g tb_pause_rate_1g_100m tb_pause_rate_100m_1g
 
 run_tb_pause_short_10g:
 	$(call tb_run,tb_pause_short_10g,$(TB_BENCH),pause_short_10g.txt,+seed=121)
@@ -18,9 +18,6 @@ run_tb_pause_rate_100m:
 
 run_tb_pause_rate_10g_1g:
 	$(call tb_run,tb_pause_rate_10g_1g,$(TB_BENCH),pause_rate_10g_1g.txt,+seed=125)
-
-run_tb_pause_rate_10g_100m:
-	$(call tb_run,tb_pause_rate_10g_100m,$(TB_BENCH),pause_rate_10g_100m.txt,+seed=126)
 
 run_tb_pause_rate_1g_100m:
 	$(call tb_run,tb_pause_rate_1g_100m,$(TB_BENCH),pause_rate_1g_100m.txt,+seed=127)

@@ -71,13 +71,12 @@ def be_frame(rng):
 # new rate takes 57.6 / 576 / 5,760 ns on the line, so its first end is that far after the swap.
 # The old frame (the writer adds SN and FCS) of 205 bytes at 1G ends 1.2 us after the boundary,
 # of 65 bytes at 100M 4.8 us after it, of 1,205 bytes at 10G 0.87 us and at 1G 7.7 us after it.
-# From 10G no BE frame behind the old frame can start inside a 100M hold: its PAUSE ends 5.8 us
-# after the swap at the earliest, the frame starts within about 2 us (MAC unit, decision to /S/).
+# 10G to 100M has no such case: a 100M PAUSE ends 5.8 us after the swap at the earliest, and the BE
+# frame behind the old 10G frame starts within about 1 us of it.
 RATE = {
     ("1G", "10G"): (10000, (200, 200), 600, 2500, 60, (60, 1800, 60), False),
     ("100M", "10G"): (20000, (60, 60), 2000, 6000, 200, (60, 5460, 300), False),
     ("10G", "1G"): (10000, (1200, 60), 100, 3500, 10, (600, 1400, 40), True),
-    ("10G", "100M"): (40000, (1200, 60), 100, 30000, 7, (5800, 7400, 200), True),
     ("1G", "100M"): (40000, (1200, 60), 2000, 30000, 7, (5800, 9000, 100), True),
     ("100M", "1G"): (20000, (60, 60), 2000, 8000, 20, (2400, 5400, 50), True),
 }
