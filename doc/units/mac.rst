@@ -175,8 +175,9 @@ The testbench holds BE starts and priority to these figures, priority with v tak
 PAUSE figures, tb_rc_prio priority. tb_pause_sweep_10g, _1g and _100m (seeds 103, 101, 102)
 measure the last BE start after a swept PAUSE: 108.4 / 564.1 / 5,028.3 ns against 151 / 737 /
 7,177; tb_pause_short_10g and _1g 120.1 / 666.0 ns with padded short frames, tb_pause_rate_1g
-88.1 ns after a commit from 1G to 10G. After a commit from 100M to 10G, tb_pause_rate_100m
-measures 634.1 ns (a known failure, Known limits). No make target measures the decision-to-/S/
+88.1 ns after a commit from 1G to 10G; tb_pause_rate_10g_1g, _1g_100m and _100m_1g 499.8 /
+206.1 / 690.3 ns after commits 10G to 1G, 1G to 100M and 100M to 1G. After a commit from 100M to
+10G, tb_pause_rate_100m measures 634.1 ns (a known failure, Known limits). No make target measures the decision-to-/S/
 terms themselves.
 
 Receive
