@@ -250,14 +250,14 @@ Timing
 Weaknesses
 ----------
 
-* Abort and requeue: tb_preempt_order runs the case review found (a PREEMPT entry with no frame
-  after its cut, the guard falling back to the RESERVE entry behind it; 10G and 1G; RC1, RC3
-  and BE), but none of its sweeps puts a lower decision between a cut frame's stream end and
-  its done: it passes with the scheduler's hold tied off too. The hold and the buffer's hide
-  are shown by their assertions only (a_requeued_first, a_abort_hides, a_lower_head_stable in
-  unit_tt_sched, tb_tx_modes, tb_tx_resv_mix_10g and _1g, tb_preempt_order). The hold
-  rests on the buffer hiding the queue from the cycle after the done, across two units; a
-  tracked aborted frame whose done never came would hold that channel's lower frames.
+* Abort and requeue: tb_preempt_window_1g puts a decision on the cut frame's queue between its
+  stream end and its done in 185 of 194 cuts (RC0-RC3 and BE, two 1G channels, a PREEMPT entry
+  with no frame) and fails with the scheduler's hold tied off. At 10G that window is empty (the
+  done 16-28 ns after the abort, the stream end 44 ns or more): tb_preempt_window_10g passes with
+  the hold tied off. Not covered: a lower class decided ahead of the hidden or not yet stable
+  queue (no frame waits in another queue during a trial), 100 Mbit/s, the flight configuration.
+  The hold rests on the buffer hiding the queue from the cycle after the done, across two units;
+  a tracked aborted frame whose done never came would hold that channel's lower frames.
 * RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" gives 586 ns for
   VL 63 in the bench, where 605 ns was measured; likely cause, not traced: km_rc_shaper reads a
   VL again when no output credit is left, so a pass runs past 2 NUM_VL cycles. Flight's

@@ -598,7 +598,76 @@ cut and uncut trials (10G: 36-60 cut of 76-88, 1G: 7-10 of 15-16). 133 s of CPU,
 simulated time. The test does not show the scheduler's hold to be needed: no trial puts a lower
 decision between a cut frame's stream end and its done, and with the hold tied off and
 ``a_requeued_first`` removed it passed too, also with the missing variant at 1G swept over the
-whole long frame (a case not in the suite); the hold rests on its assertion.
+whole long frame (a case not in the suite): with LEAD 400 ns the empty pop comes after the done
+at 1G, so the PREEMPT guard still stops X. tb_preempt_window_1g (below) shows the hold.
+
+The requeue window
+~~~~~~~~~~~~~~~~~~
+
+Cases from ``dv/tests/gen/gen_preempt_window.py``, make fragment ``dv/tb/preempt_window.mk``,
+checks in ``dv/tb/km_tb_preempt.c`` with the monitor ``dv/tb/km_tb_preempt_mon.sv`` (records
+``ptrial`` and ``opt window_min``, ``dv/tests/gen/README.rst``).
+
+Window. A lower decision takes X, the frame behind a cut frame Y, only from the cycle after Y's
+stream end E (its eop beat taken by the MAC; the scheduler streams Y's rest until then) to Y's
+done d (the cycle after its /T/ word is taken by the PHY interface; from d + 1 the buffer hides
+the queue and puts Y back at its head): cycles E + 1 to d. X must also fit then, so the PREEMPT
+entry's frame must prove missing (its empty pop) between the abort A and d, the guard falling
+back to the RESERVE entry behind. From ``units/mac.rst`` and ``units/sched.rst``:
+
+=====  =================================  ================================================  ============================
+rate   A to d: the /T/ word behind at     A to E: the latest cut leaves (tail + 32 − pad)   window E + 1 .. d
+       most 3 MAC words                   / (1 − stream factor) of projected line, then
+                                          a cycle per beat of the rest
+=====  =================================  ================================================  ============================
+10G    8 to 14 cycles (6.4 ns a word);    (52 + 32 − 7) / 0.656 = 117 ns, about 40 ns of    empty: the done always
+       measured 16 to 28 ns               stream; measured 44 ns or more                    comes first
+1G     87 to 90 cycles (64 ns a word);    (368 + 32 − 64) / 0.965 = 348 ns, a few cycles    open while fewer than about
+       measured 174 to 180 ns             of stream                                         85 beats are left; measured
+                                                                                            2 to 120 ns long
+=====  =================================  ================================================  ============================
+
+A trial as in tb_preempt_order: a BE blocker, Y (1,518 bytes on the wire) and X (68 or 69) in
+RC0, RC1, RC2, RC3 (one VL each, SN n and n + 1) or BE, on both channels of the case's rate
+(the second 2 us or 2.25 us later, so the host writers never hold one channel for the other);
+the PREEMPT entry never gets a frame, a RESERVE entry 400 ns (10G) or 2 us (1G) behind it.
+
+==================  ===========================================================================
+test                what
+==================  ===========================================================================
+tb_preempt_window   both channels 1G, LEAD 640 ns (the empty pop at dispatch − LEAD lands between
+_1g (seed 94)       the abort, 630 to 780 ns before dispatch near Y's end, and the done); one
+                    trial per 30 us cycle, PREEMPT 8.4 to 12.4 us after Y's start in 200 ns
+                    steps; each of the 10 sweeps (channel, queue) needs 8 trials in the window
+tb_preempt_window   both channels 10G, LEAD 228 ns (the bench minimum); three trials per 13.5 us
+_10g (seed 93)      cycle, PREEMPT 1.0 to 1.3 us after Y's start in 10 ns steps; measures the
+                    window, needs none
+==================  ===========================================================================
+
+Checks: those of tb_preempt_order (order on the pins against the model: Y again complete before
+X, the scoreboard's queue order, SN integrity, TT times, counters), and per cut from the monitor:
+
+* No lower decision from the abort until Y's head is back and unchanged for 6 cycles
+  (``units/sched.rst``, preemption).
+* Reach: a trial counts when in a cycle from E + 1 to d the scheduler was idle and settled, the
+  MAC gate open, no held frame or HOL drop going, and Y's queue the first lower queue whose head
+  is valid, stable and fits: every term of the lower decision but the hold, read from km_tt_sched
+  by hierarchical reference; E, d and the head from km_top's nets.
+
+Results: tb_preempt_window_1g passes, 185 of 194 cuts reach the window, at least 17 a sweep (ch0
+19 in each queue; ch1 RC0 19, RC1 18, RC2 18, RC3 17, BE 18), the decision due at E + 1 each
+time; windows 2 to 120 ns long, the done 174 to 178 ns after the abort; SN order over 336 RC
+frames, TT start error at most 4.5 ns over 210 frames; 117 s of CPU, 3.3 ms simulated.
+tb_preempt_window_10g passes: 250 cuts, none with the done after the stream end (done 16 to 28
+ns after the abort); 28 s of CPU. tb_preempt_order passes unchanged (137 s).
+
+With ``lower_hold_o`` of km_sch_preempt tied to 0 on a copy, tb_preempt_window_1g fails at
+81.7 us on ``a_requeued_first``; with that assertion also removed there, on the testbench's own
+checks: in each of the 185 reached trials X went first (the trial check, the scoreboard's queue
+order, SN integrity) and a lower decision fell inside the window, 1,231 errors.
+tb_preempt_window_10g passes on that copy. Not covered: a lower class decided ahead of Y's
+hidden or not yet stable queue (no frame waits in another queue during a trial), 100 Mbit/s,
+the flight configuration.
 
 Receive, synchronization and commit tests
 -----------------------------------------

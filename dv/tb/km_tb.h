@@ -433,6 +433,11 @@ void tb_chen_final(void);
 void tb_preempt_add(const char *line);
 void tb_preempt_line(int ch, const kmm_frame_t *f, double sof, int err);
 void tb_preempt_final(void);
+int tb_preempt_opt(const char *name, uint64_t v);
+/* DPI: one cut's window from km_tb_preempt_mon.sv */
+void km_tb_preempt_window(int ch, int lower_idx, double t_abort, double t_end, double t_done,
+                          double t_miss, double t_shown, double t_due, int due_cycles, int decided,
+                          int dec_pick, double t_dec);
 
 #ifdef __cplusplus
 }

@@ -469,6 +469,7 @@ int tb_load_case(const char *path) {
       } else if (tb_early_opt(a, v)) {
       } else if (tb_vlpoll_opt(a, v)) {
       } else if (tb_chen_opt(a, v)) {
+      } else if (tb_preempt_opt(a, v)) {
       } else if (tb_line_opt(a, v)) {
       } else if (tb_phy_opt(a, line) || tb_diag_opt(a, line)) continue;
       else if (!strcmp(a, "sc_cycles")) tb.sc.on = (int)v;

@@ -123,6 +123,21 @@ package km_tb_dpi_pkg;
     input int rate
   );
 
+  import "DPI-C" function void km_tb_preempt_window(
+    input int  ch,
+    input int  lower_idx,
+    input real t_abort,
+    input real t_end,
+    input real t_done,
+    input real t_miss,
+    input real t_shown,
+    input real t_due,
+    input int  due_cycles,
+    input int  decided,
+    input int  dec_pick,
+    input real t_dec
+  );
+
   // clock ids: core, wishbone, then six per channel (xgmii, gmii, mii; tx, rx)
   localparam int CLK_ID_PHY = 2;
   function automatic int phy_clk_id(input int ch, input int rate, input int rx);

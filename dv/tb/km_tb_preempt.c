@@ -1,6 +1,7 @@
 /* Aborted RC and BE frames against the frame behind them (case records 'ptrial'): a long frame
  * cut by a PREEMPT dispatch must come again complete before the short frame behind it, every RC
- * VL with the integrity flag keeps the receive rule's SN order, and each sweep must cut some. */
+ * VL with the integrity flag keeps the receive rule's SN order, and each sweep must cut some.
+ * With 'opt window_min', each cut's window from km_tb_preempt_mon.sv is judged as well. */
 #include <math.h>
 #include <stdlib.h>
 #include <string.h>
@@ -29,6 +30,12 @@ typedef struct {
   double after_min[2], after_max[2];  /* dispatch after the long frame's start: uncut, cut */
   int cut_len_min, cut_len_max;
   double start_sum;                 /* trial start to the long frame's start */
+  uint64_t windows, open, reached;  /* cuts seen by the monitor; done after the stream end;
+                                       a decision on the cut queue due inside */
+  double open_min, open_max;        /* stream end to done, ns, of the open windows */
+  double due_min, due_max;          /* stream end to the first due decision, ns */
+  double miss_min, miss_max;        /* abort to the empty PREEMPT pop, ns */
+  double done_min, done_max;        /* abort to the done, ns */
 } tb_psweep_t;
 
 static tb_ptrial_t *trial;
@@ -38,6 +45,14 @@ static tb_psweep_t sweep[TB_MAX_PSWEEP];
 static int nsweep;
 static int sn_seen[KMM_MAX_CH][KMM_MAX_VL], sn_last[KMM_MAX_CH][KMM_MAX_VL];
 static uint64_t sn_errors, sn_frames;
+static int window_min = -1;         /* opt window_min: reached trials each sweep needs; -1 off */
+static uint64_t windows_outside;    /* aborts the monitor saw outside any trial */
+
+int tb_preempt_opt(const char *name, uint64_t v) {
+  if (strcmp(name, "window_min")) return 0;
+  window_min = (int)v;
+  return 1;
+}
 
 /* 'ptrial <k> <ch> <t> <dispatch> <sweep>': trial k's frames carry k in their tag */
 void tb_preempt_add(const char *line) {
@@ -69,6 +84,8 @@ void tb_preempt_add(const char *line) {
     }
     snprintf(sweep[s].name, sizeof(sweep[s].name), "%s", name);
     sweep[s].ch = ch;
+    sweep[s].open_min = sweep[s].due_min = sweep[s].miss_min = sweep[s].done_min = INFINITY;
+    sweep[s].open_max = sweep[s].due_max = sweep[s].miss_max = sweep[s].done_max = -INFINITY;
     nsweep++;
   }
   tb_ptrial_t *p = &trial[ntrial++];
@@ -176,6 +193,48 @@ void tb_preempt_line(int ch, const kmm_frame_t *f, double sof, int err) {
   }
 }
 
+static void span(double *lo, double *hi, double v) {
+  if (v < *lo) *lo = v;
+  if (v > *hi) *hi = v;
+}
+
+/* One cut from km_tb_preempt_mon.sv, in the block's ns: the abort, the cut frame's stream end,
+ * its done (< 0: the done came without abort, the MAC found the FCS out), the last empty TT pop
+ * before the done, its head shown again and judged stable, the first cycle between the stream
+ * end and the done in which a decision on its queue was due but for the hold, and the lower
+ * decisions taken from the abort to the stable head. units/sched.rst, preemption: from the abort
+ * no lower frame starts until the aborted frame is back at its queue's head and judged stable. */
+void km_tb_preempt_window(int ch, int lower_idx, double t_abort, double t_end, double t_done,
+                          double t_miss, double t_shown, double t_due, int due_cycles, int decided,
+                          int dec_pick, double t_dec) {
+  if (window_min < 0 || ch < 0 || ch >= KMM_MAX_CH) return;
+  int k = -1;
+  for (int i = 0; i < nby_ch[ch] && (double)(tb.t0 + trial[by_ch[ch][i]].t_rel) <= t_abort; i++)
+    k = by_ch[ch][i];
+  if (k < 0) {
+    windows_outside++;
+    return;
+  }
+  tb_psweep_t *s = &sweep[trial[k].sweep];
+  if (decided)
+    tb_error("ch%d trial %d (%s): %d lower frame(s) decided between the abort at %.1f ns and the "
+             "cut frame's head (queue %d) shown again at %.1f ns, the first of queue %d at %.1f "
+             "ns (stream end %.1f, done %.1f); the requeued frame must go first", ch, k, s->name,
+             decided, lower_idx, t_abort, t_shown, dec_pick, t_dec, t_end, t_done);
+  if (t_done < 0.0) return;  // not cut: no window
+  s->windows++;
+  span(&s->done_min, &s->done_max, t_done - t_abort);
+  if (t_miss >= 0.0) span(&s->miss_min, &s->miss_max, t_miss - t_abort);
+  if (t_done > t_end) {
+    s->open++;
+    span(&s->open_min, &s->open_max, t_done - t_end);
+  }
+  if (due_cycles) {
+    s->reached++;
+    span(&s->due_min, &s->due_max, t_due - t_end);
+  }
+}
+
 void tb_preempt_final(void) {
   if (!ntrial) return;
   for (int s = 0; s < nsweep; s++) {
@@ -218,6 +277,34 @@ void tb_preempt_final(void) {
                "and uncut trials must occur", s->ch, s->name, (unsigned long long)s->cut,
                (unsigned long long)s->trials);
   }
+  uint64_t cuts = 0, reached = 0, reached_min = UINT64_MAX;
+  for (int i = 0; window_min >= 0 && i < nsweep; i++) {
+    const tb_psweep_t *s = &sweep[i];
+    printf("tb: window ch%d %s: %llu cuts, %llu with the done after the stream end", s->ch,
+           s->name, (unsigned long long)s->windows, (unsigned long long)s->open);
+    if (s->open) printf(" (by %.0f to %.0f ns)", s->open_min, s->open_max);
+    printf(", %llu with a decision on the cut queue due inside", (unsigned long long)s->reached);
+    if (s->reached) printf(" (%.0f to %.0f ns after the stream end)", s->due_min, s->due_max);
+    if (s->windows) printf("; abort to done %.0f to %.0f ns", s->done_min, s->done_max);
+    if (s->miss_max >= 0.0) printf(", to the empty pop %.0f to %.0f ns", s->miss_min, s->miss_max);
+    printf("\n");
+    cuts += s->windows;
+    reached += s->reached;
+    if (s->reached < reached_min) reached_min = s->reached;
+    if (s->windows < s->cut)  // the monitor must see every cut the pins show
+      tb_error("window ch%d %s: the monitor saw %llu cuts, the pins %llu", s->ch, s->name,
+               (unsigned long long)s->windows, (unsigned long long)s->cut);
+    if (s->reached < (uint64_t)window_min)
+      tb_error("window ch%d %s: %llu trials put a lower decision between the cut frame's stream "
+               "end and its done, fewer than %d", s->ch, s->name, (unsigned long long)s->reached,
+               window_min);
+  }
+  if (window_min >= 0 && nsweep)
+    printf("MEASURED run_%s window_reached = %llu of %llu cuts, at least %llu a sweep (required "
+           "by the case: %d)\n", tb.test, (unsigned long long)reached, (unsigned long long)cuts,
+           (unsigned long long)reached_min, window_min);
+  if (windows_outside) printf("tb: %llu cuts before the first trial\n",
+                              (unsigned long long)windows_outside);
   double worst = 0.0;
   for (int i = 0; i < tb.nmeas; i++) worst = fmax(worst, fabs(tb.meas[i]));
   printf("tb: SN integrity over %llu RC frames: %llu errors; TT start error at most %.1f ns over "

@@ -371,6 +371,39 @@ module km_tb_top;
       .rsp  (u_dut.all_host_tbus)
   );
 
+  // each abort's window, from the cut frame's stream end to its requeued head (km_tb_preempt.c)
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_preempt_mon
+    km_tb_preempt_mon #(
+        .CH(c)
+    ) u_preempt_mon (
+        .clk        (clk_core),
+        .rst_n      (u_dut.rst_core_n),
+        .beat_vld   (u_dut.sch_txm_beat_vld[c]),
+        .beat_rdy   (u_dut.txm_sch_beat_rdy[c]),
+        .beat       (u_dut.sch_txm_beat[c]),
+        .meta       (u_dut.sch_txm_meta[c]),
+        .abort      (u_dut.sch_txm_abort[c]),
+        .done_vld   (u_dut.txm_all_done_vld[c]),
+        .done       (u_dut.txm_all_done[c]),
+        .qhead      (u_dut.buf_sch_qhead[c]),
+        .pop_rsp_vld(u_dut.buf_sch_ttpop_rsp_vld[c]),
+        .pop_rsp    (u_dut.buf_sch_ttpop_rsp[c]),
+        .decide     (u_dut.g_ch[c].u_tt_sched.decide),
+        .go_held    (u_dut.g_ch[c].u_tt_sched.go_held),
+        .go_drop    (u_dut.g_ch[c].u_tt_sched.go_drop),
+        .go_lower   (u_dut.g_ch[c].u_tt_sched.go_lower),
+        .pick       (u_dut.g_ch[c].u_tt_sched.pick),
+        .lower_room (u_dut.g_ch[c].u_tt_sched.lower_room),
+        .run_arb    (u_dut.g_ch[c].u_tt_sched.run_arb),
+        .cand_stable(u_dut.g_ch[c].u_tt_sched.cand_stable),
+        .fit        (u_dut.g_ch[c].u_tt_sched.fit),
+        .commit_fit (u_dut.g_ch[c].u_tt_sched.commit_fit),
+        .preempt_fit(u_dut.g_ch[c].u_tt_sched.preempt_fit),
+        .hol_exp    (u_dut.g_ch[c].u_tt_sched.hol_exp),
+        .paused     (u_dut.txm_sch_paused[c])
+    );
+  end
+
   // ---------------------------------------------------------------- test control
   string test_name, case_path, outdir, meas_name;
   int seed, meas_rate, max_cycles;

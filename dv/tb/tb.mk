@@ -2,7 +2,7 @@
 # unless named flight; stimulus from dv/tests/cases.
 TB_SV := dv/tb/km_tb_dpi_pkg.sv dv/tb/km_tb_clk.sv dv/tb/km_tb_xgmii.sv dv/tb/km_tb_gmii.sv \
   dv/tb/km_tb_mii.sv dv/tb/km_tb_wb.sv dv/tb/km_tb_avst_src.sv dv/tb/km_tb_avst_sink.sv \
-  dv/tb/km_tb_tbus_mon.sv dv/tb/km_tb_top.sv
+  dv/tb/km_tb_tbus_mon.sv dv/tb/km_tb_preempt_mon.sv dv/tb/km_tb_top.sv
 TB_C := dv/tb/km_tb.c dv/tb/km_tb_case.c dv/tb/km_tb_prog.c dv/tb/km_tb_sb.c dv/tb/km_tb_pcap.c \
   dv/tb/km_tb_txchk.c dv/tb/km_tb_commit.c dv/tb/km_tb_pcfchk.c dv/tb/km_tb_order.c \
   dv/tb/km_tb_phy.c dv/tb/km_tb_sync.c dv/tb/km_tb_stats.c dv/tb/km_tb_diag.c \
