@@ -785,8 +785,9 @@ the plan only.
        and is stable (hidden from the cycle after the done), the done comes without abort, or
        the channel stops.
      - a_requeued_first in every run with aborts (unit_tt_sched, tb_tx_modes,
-       tb_tx_resv_mix_10g, tb_tx_resv_mix_1g, tb_preempt_order); tb_preempt_order sweeps the
-       missed entry but passes with the hold tied off too, so it does not reach the window
+       tb_tx_resv_mix_10g, tb_tx_resv_mix_1g, tb_preempt_order); tb_preempt_window_1g puts a
+       lower decision into the window in 185 of 194 cuts and fails with the hold tied off; at
+       10G the done comes before the stream end, so the window does not open
    * - D2
      - M
      - While Y's queue is hidden a lower class (BE) is decided ahead of it.

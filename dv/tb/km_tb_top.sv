@@ -371,7 +371,9 @@ module km_tb_top;
       .rsp  (u_dut.all_host_tbus)
   );
 
-  // each abort's window, from the cut frame's stream end to its requeued head (km_tb_preempt.c)
+  // each abort's window, from the cut frame's stream end to its requeued head (km_tb_preempt.c);
+  // it reads scheduler internals, which a netlist does not keep
+`ifndef KM_GATE_NETLIST
   for (genvar c = 0; c < NUM_CH; c++) begin : g_preempt_mon
     km_tb_preempt_mon #(
         .CH(c)
@@ -403,6 +405,7 @@ module km_tb_top;
         .paused     (u_dut.txm_sch_paused[c])
     );
   end
+`endif
 
   // ---------------------------------------------------------------- test control
   string test_name, case_path, outdir, meas_name;
