@@ -177,6 +177,11 @@ Not covered by a project test
   after TRANSITION plus the pass (every commit test), not by a probe of the bank's use.
 * Frames sent on an XGMII transmit clock that stops: run once by hand, no project test (MII is
   tested).
+* An old line's IFG cut short at a return to its rate (the idle end of its last IFG word lost
+  behind a frame of the new rate): no test forms it. While the return commit is armed a lower
+  frame of the new rate fits only after the old frame's projected line, its 12-byte IFG
+  included, so in tb_pause_rate_back the next 100M frame starts at least 15.5 bytes after the
+  old one whenever a 10G frame went in between, whatever the MAC did with the idle lanes.
 * Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
   ``ref_limit``, random traffic across a commit: not in the buffer unit bench.
 * The STATS_OVF interrupt: no test overflows a statistics event FIFO.

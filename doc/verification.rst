@@ -97,6 +97,10 @@ protocol                           WB: one response per request, none unanswered
 pcap                               every test: tshark frame count, destinations, Ethertypes,
                                    lengths and FCS status equal the manifest; VL destinations
                                    are configured VLs
+IFG at the pins (``opt pin_ifg``)  per channel and adapter, from /T/ or TX_EN low to the
+                                   line's next start: at least 12 bytes at 1G and 100M; at
+                                   10G the deficit idle count within 0..3 (below, Transmit
+                                   line across port-rate changes)
 =================================  ==========================================================
 
 Tests
@@ -2148,6 +2152,110 @@ starts about 1.0 us after it (a trial run of that shape, seed 126: 0 of 18 PAUSE
 PAUSE of the old rate taken by the old adapter during TRANSITION (the MAC loads its quanta in bit
 times of the port rate, ``units/mac.rst``; the testbench counts them at the receiving adapter's
 rate).
+
+Transmit line across port-rate changes
+--------------------------------------
+
+The IFG at the pins of every rate, and three cases where a rate change meets a return to the
+old rate, a block reset or a disabled port. Check ``opt pin_ifg`` (``km_tb_line.c``, measured by
+the line monitors): on each line (channel and adapter) from the end of a frame (/T/ on XGMII,
+TX_EN low on GMII and MII; /T/ is the IFG's first byte) to that line's next start. GMII and MII:
+at least 12 bytes (IEEE 802.3 4.4.2, interFrameGap of 96 bit times; MII counts nibbles). XGMII:
+the deficit idle count of IEEE 802.3 46.3.1.4, taken on the line as ``deficit = max(0, deficit
++ 12 - gap)`` at every gap and required within 3, which is the same as every gap at least 9
+bytes and every run of n consecutive gaps at least 12 n - 3. Across a rate change a gap counts
+on its own line only: the old line's last frame is checked against that line's next frame,
+which comes after a return to its rate, and the first frame on the new line against the last
+one that line carried, if any. A block reset starts every line afresh (no gap across it). With
+the check, the first XGMII /S/ of a channel after a frame at another rate must be on lane 0
+(MAC unit, /S/ placement). Cases from ``dv/tests/gen/gen_pause_corner.py`` (tb_pause_rate_back)
+and ``dv/tests/gen/gen_rate_edge.py`` (make fragment ``dv/tb/rate_edge.mk``); make targets
+``run_tb_pause_rate_back``, ``run_tb_rate_reset`` and ``run_tb_rate_disabled``.
+
+======================  ==========  ==============================================
+test                    config      what
+======================  ==========  ==============================================
+tb_pause_rate_back      bench 100M  IC_DUR 40 us; commits B1 100M to 10G and B2
+                        to 10G and  back to 100M one cycle later, 18 times; the
+                        back        old bank's TT frame RESERVE 1 us before B1,
+                                    475 to 492 host bytes so that it ends on the
+                                    MII pins 1,960 to 600 ns before B2 in 80 ns
+                                    steps (ch1 40 ns later); a 60-byte BE frame
+                                    written at B1 + 5 us, decided once the MAC
+                                    lets go of the old frame; a 400-byte BE frame
+                                    written 300 ns before B2, held by the armed
+                                    boundary and sent at 100M. ``rate_back 4``:
+                                    at least 4 returns to an MII line whose last
+                                    frame was still on its pins when the 10G /S/
+                                    came (a decision precedes its /S/); the MII
+                                    gap to the next 100M frame by ``pin_ifg``,
+                                    every frame by the scoreboard
+tb_rate_reset           bench 100M  IC_DUR 20 us; both ports 100M to 10G at cycle
+                        to 10G,     4, the old bank's TT frames ending on the MII
+                        reset       pins 500 ns (ch0) and 3 us (ch1) after the
+                                    swap, two 10G BE frames a port held for it; a
+                                    block reset 300 ns after the swap
+                                    (``reset_old_rate 3``: both old frames still
+                                    on the MII pins, or the run fails). After it
+                                    the testbench programs the block again, the
+                                    same traffic runs with a swap to 10G at cycle
+                                    4 and back at 8; register reset values read
+                                    after both resets (``reset_regs``), port
+                                    counters against the model from the reset on
+tb_rate_disabled        bench 100M  IC_DUR 40 us; TT and BE at 100M for three
+                        to 10G,     cycles; CH_EN 0 at cycle 4; ch1's MII
+                        disabled    transmit clock stops 5 us later, ch0's 100
+                                    ns before the swap to 10G at cycle 6 (at its
+                                    next edge: 64 ns before it in the run),
+                                    both for good on an idle line (``clk_stop ...
+                                    idle``: no frame cut or missing); CH_EN 3 at
+                                    the swap + 20 us, then BE and TT at 10G.
+                                    ``rate_starts 2``: each port's first XGMII
+                                    /S/ seen and on lane 0; every frame delivered
+======================  ==========  ==============================================
+
+The check is also on in tb_pause_rate_1g, _100m, _10g_1g, _1g_100m and _100m_1g
+(``pause_corner.mk``), tb_commit_load and tb_commit_load_flight (``commit_load.mk``) and tb_tx_rate
+(``tx.mk``). Results on the current design, the fragments' seeds, wall-clock run times on the
+shared machine (load 7-8, three jobs):
+
+======================  ==============================================================  ======
+test                    IFG at the pins: 10G worst deficit / min gap; 1G, 100M min gap  run
+======================  ==============================================================  ======
+tb_pause_rate_1g        10G 3 / 9 bytes (179 gaps a port); 1G 1,036 bytes               103 s
+tb_pause_rate_100m      10G 3 / 9 (113); 100M 176.5; fails as before on ``PAUSE``       134 s
+                        only (634.1 ns, the known failure), no IFG error
+tb_pause_rate_10g_1g    10G 0 / 11,283; 1G 12.0 (125 gaps a port)                       67 s
+tb_pause_rate_1g_100m   1G 12.0 (133-140 gaps), 100M 12.0 (126-133)                     352 s
+tb_pause_rate_100m_1g   1G 12.0 (365), 100M 177.0                                       366 s
+tb_commit_load          10G 3 / 9 (3,381 and 1,479 gaps); 1G 12.0; 100M 12.0; 52 of 52  264 s
+                        commits on the named cycle, load 91.7 / 93.2 %
+tb_commit_load_flight   10G 3 / 9 on each port (2,205-4,271 gaps); 1G 12.0; 100M 12.0;  620 s
+                        22 of 22, load 92.6 / 91.9 / 92.6 %
+tb_tx_rate              ch0 10G 3 / 9 (542 gaps); ch1 10G 2 / 11, 1G 12.0, 100M 12.0    195 s
+tb_pause_rate_back      passes: 18 returns (9 a port) with the 10G /S/ 45.1 to 338.9    217 s
+                        ns before the old frame's end on the MII pins; MII gaps after
+                        a return 15.5 to 26.5 bytes, every MII gap at least 12.0
+tb_rate_reset           passes: at the reset ch0's old frame 8,828 ns into its          28 s
+                        9,040 ns, ch1's 6,354 ns; after it 10G 0 / 12, 100M 12.0, the
+                        post-reset swap's MII return gaps 1,137 and 972.5 bytes; 70
+                        register reset values and the counters as specified
+tb_rate_disabled        passes: first XGMII /S/ of both ports on lane 0 after the       46 s
+                        enable, 100M 20.0, 10G gaps from 12,587 bytes (no
+                        back-to-back 10G frames); 34 frames, none missing
+======================  ==============================================================  ======
+
+In tb_pause_rate_back the 10G frame is sent before B2 in the 12 steps whose old frame ends at
+least 1,080 ns before B2 and overlaps the MII frame in 9 of them on each port; from 1,000 ns on it waits for
+B2 and leaves at 100M. While B2 is armed a lower frame must fit before it after ``line_free``,
+the old frame's projected end with its 12-byte IFG at 100M (``units/sched.rst``), so the MII IFG
+is over before B2 whenever a 10G frame went in between, and the 100M frame after B2 starts at
+least 15.5 bytes after the old frame. The return this test forms therefore cannot show an old
+IFG cut short (its idle lanes lost) on this design; a shape with the next MII frame queued right
+behind the old IFG is not reached (known issues). Not run: the rest of ``make test``, coverage,
+mutants and elab, the flight configuration of the three new cases, XGMII as
+the old rate of a return, a reset at other offsets from the swap, and a disabled port whose
+stopped clock cuts a frame.
 
 Mutants
 -------

@@ -232,6 +232,7 @@ int km_tb_rand_pct(int pct) { return (int)(tb_rand() % 100u) < pct; }
 
 /* ---------------------------------------------------------------- reset */
 static void start_reset(void) {
+  tb_line_reset();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++) {
     tb.phyq[ch].n = tb.phyq[ch].head = 0;
     tb.phy_busy[ch] = 0;
@@ -618,6 +619,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   f.len = len > 2048 ? 2048 : len;
   memcpy(f.b, tb.txbuf[ch][rate], (size_t)f.len);
   pcap_frame(ch, 0, sof_sim, &f);
+  tb_line_pin_end(ch, rate);
   tb.quiet.tx_on[ch][rate] = 0;
   tb.quiet.idle_since = tb.now_dut;
   if (tb_phy_tx_frame(ch, rate, sof_dut, &f)) return;  // cut by a dead clock: judged there

@@ -92,6 +92,13 @@ package km_tb_dpi_pkg;
     input int  err,
     input int  len
   );
+  import "DPI-C" function void km_tb_phy_tx_gap(
+    input int  ch,
+    input int  rate,
+    input int  symbols,
+    input int  lane,
+    input real sof_sim
+  );
   import "DPI-C" function int km_tb_phy_rx_poll(
     input  int  ch,
     input  int  rate,

@@ -30,6 +30,7 @@ module km_tb_gmii #(
   real mon_sof_dut;
   real tx_edge_ns = 0.0;
   real tx_period_ns = 0.0;
+  int gap_bytes = -1;  // tx_en-low bytes since the last frame; -1: no frame yet
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
@@ -42,8 +43,11 @@ module km_tb_gmii #(
   always @(posedge tx_clk) begin
     if (!rst_n) begin
       mon_active = 0;
+      gap_bytes = -1;
     end else if (tx_en) begin
       if (mon_active == 0) begin
+        km_tb_phy_tx_gap(CH, RATE, gap_bytes, 0, $realtime - tx_period_ns);
+        gap_bytes = -1;
         mon_active = 1;
         mon_pre = 0;
         mon_len = 0;
@@ -66,6 +70,9 @@ module km_tb_gmii #(
       if (tx_er && km_tb_phy_tx_dead(CH, RATE) == 0) $error("gmii ch%0d: tx_er without tx_en", CH);
       km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, mon_err, mon_len);
       mon_active = 0;
+      gap_bytes = 1;
+    end else if (gap_bytes >= 0) begin
+      gap_bytes++;
     end
   end
 

@@ -1,6 +1,7 @@
 /* Transmit line checks beside the scoreboard: media reservation (no lower frame across a staged
  * RESERVE or PREEMPT dispatch), each TT frame's start against the model's launch window, the IFG
- * of back-to-back held frames, line load and the count of TT frames measured. */
+ * of back-to-back held frames and at the pins of every line, line load and the count of TT
+ * frames measured. */
 #include <math.h>
 #include <string.h>
 
@@ -14,6 +15,7 @@ static uint64_t crossed[KMM_MAX_CH];
 static const double late_bound[KMM_NUM_RATE] = {16.0, 24.0, 64.0};
 static uint64_t measure_min;  /* opt measure_min: TT frames the launch measurement needs */
 static uint64_t offer_min;    /* opt offer_min: percent of the line the stimulus offers */
+#define TB_DIC_MAX 3          /* deficit idle count bound, bytes (IEEE 802.3 46.3.1.4) */
 
 static struct {
   double first_tt, last_tt, busy, busy_at_last_tt;
@@ -76,14 +78,139 @@ static double offered_load(int ch) {
 /* opt ifg_check <gaps>: back-to-back TT frames at 10 Gbit/s average an IFG of 12 bytes; the
  * deficit idle count owes at most 3 bytes at any gap and carries no surplus (IEEE 802.3
  * 46.3.1.4), so a run of n gaps totals at least 12 n - 3 bytes */
-#define TB_DIC_MAX 3
 static struct {
   uint64_t need, gaps, bytes, runs;
   int in_run, min_ifg, max_ifg, deficit, worst_deficit;
 } ifg;
 
+/* opt pin_ifg <n>: the IFG at the pins of each line (channel and adapter), from the end of a
+ * frame (/T/, TX_EN low) to the line's next start, at least n gaps in all. 1G and 100M: at least
+ * 12 bytes (IEEE 802.3 4.4.2, interFrameGap 96 bit times). 10G: the deficit idle count of IEEE
+ * 802.3 46.3.1.4 against 12 bytes a gap stays within 0..3, so a gap is at least 9 bytes and any
+ * n consecutive gaps of the line total at least 12 n - 3. A gap counts on its own line only:
+ * across a rate change, the old line's last frame to that line's next frame, after a return to
+ * its rate. A block reset starts every line afresh. Beside it: the first 10G /S/ of a channel
+ * after a frame at another rate is on lane 0 (units/mac.rst, /S/ placement).
+ * opt rate_back <n>: at least n returns to an old line whose last frame was still on its pins
+ * when another line of the channel started a frame (a decision precedes its /S/).
+ * opt rate_starts <n>: at least n such first 10G starts.
+ * opt reset_old_rate <mask>: at the block reset each channel of mask has a frame on the pins of
+ * a rate other than its port rate. */
+typedef struct {
+  uint64_t gaps, returns;
+  double min, ret_min, ret_max;
+  int deficit, worst;
+} tb_pin_line_t;
+
+static struct {
+  uint64_t need, back_need, starts_need;
+  int reset_mask, resets;
+  uint64_t gaps, back, starts;
+  tb_pin_line_t line[KMM_MAX_CH][KMM_NUM_RATE];
+  int on[KMM_MAX_CH][KMM_NUM_RATE];               /* a frame on these pins, since sof */
+  double sof[KMM_MAX_CH][KMM_NUM_RATE];
+  int has_other[KMM_MAX_CH][KMM_NUM_RATE];        /* another line started since this line's */
+  double first_other[KMM_MAX_CH][KMM_NUM_RATE];   /* first such start, simulation ns */
+  int last_rate[KMM_MAX_CH];                      /* rate + 1 of the channel's last start, 0 none */
+  double overlap_min, overlap_max, back_gap_min, back_gap_max;
+} pin;
+
+static const char *const pin_name[KMM_NUM_RATE] = {"10g", "1g", "100m"};
+
+/* from the line monitors: a start of frame with the IFG before it in PHY symbols (MII nibbles,
+ * otherwise bytes), -1 when the line had no frame since reset */
+void km_tb_phy_tx_gap(int ch, int rate, int symbols, int lane, double sof_sim) {
+  static const char *const rname[KMM_NUM_RATE] = {"XGMII", "GMII", "MII"};
+  if (ch < 0 || ch >= KMM_MAX_CH) return;
+  tb_pin_line_t *l = &pin.line[ch][rate];
+  double byte_ns = (double)kmm_byte_time_ps(rate) / 1000.0;
+  double gap = rate == KMM_RATE_100M ? symbols / 2.0 : (double)symbols;
+  int had_other = pin.has_other[ch][rate];
+  double other = pin.first_other[ch][rate];
+  int last = pin.last_rate[ch] - 1;
+  pin.last_rate[ch] = rate + 1;
+  for (int r = 0; r < KMM_NUM_RATE; r++)
+    if (r != rate && !pin.has_other[ch][r]) {
+      pin.has_other[ch][r] = 1;
+      pin.first_other[ch][r] = sof_sim;
+    }
+  pin.has_other[ch][rate] = 0;
+  pin.on[ch][rate] = 1;
+  pin.sof[ch][rate] = sof_sim;
+  if (!pin.need) return;
+  if (rate == KMM_RATE_10G && last >= 0 && last != rate) {
+    pin.starts++;
+    printf("tb: ch%d first XGMII /S/ after a %s frame at %.1f ns (simulation), lane %d\n", ch,
+           rname[last], sof_sim, lane);
+    if (lane != 0)
+      tb_error("start lane: ch%d first XGMII /S/ after a %s frame is on lane %d at %.1f ns "
+               "(simulation), lane 0 expected", ch, rname[last], lane, sof_sim);
+  }
+  if (symbols < 0) return;
+  pin.gaps++;
+  if (!l->gaps++ || gap < l->min) l->min = gap;
+  if (had_other) {  // another line started since this line's last frame
+    double end = sof_sim - gap * byte_ns;
+    if (!l->returns++ || gap < l->ret_min) l->ret_min = gap;
+    if (gap > l->ret_max) l->ret_max = gap;
+    printf("tb: ch%d %s back after another rate: gap %.1f bytes, the other line's first /S/ "
+           "%.1f ns %s this line's last frame ended\n", ch, rname[rate], gap, fabs(end - other),
+           other < end ? "before" : "after");
+    if (other < end) {
+      double overlap = end - other;
+      if (!pin.back++ || overlap < pin.overlap_min) pin.overlap_min = overlap;
+      if (overlap > pin.overlap_max) pin.overlap_max = overlap;
+      if (pin.back == 1 || gap < pin.back_gap_min) pin.back_gap_min = gap;
+      if (gap > pin.back_gap_max) pin.back_gap_max = gap;
+    }
+  }
+  if (rate == KMM_RATE_10G) {
+    l->deficit += KMM_IFG - symbols;
+    if (l->deficit < 0) l->deficit = 0;
+    if (l->deficit > l->worst) l->worst = l->deficit;
+    if (l->deficit > TB_DIC_MAX)
+      tb_error("IFG: ch%d XGMII gap of %d bytes before the /S/ at %.1f ns (simulation) leaves a "
+               "deficit of %d bytes, the deficit idle count allows %d", ch, symbols, sof_sim,
+               l->deficit, TB_DIC_MAX);
+  } else if (gap < (double)KMM_IFG) {
+    tb_error("IFG: ch%d %s gap of %.1f bytes before the frame at %.1f ns (simulation), at least "
+             "%d", ch, rname[rate], gap, sof_sim, KMM_IFG);
+  }
+}
+
+/* a frame ended at the transmit pins */
+void tb_line_pin_end(int ch, int rate) {
+  if (ch >= 0 && ch < KMM_MAX_CH) pin.on[ch][rate] = 0;
+}
+
+/* a block reset begins: the lines start afresh */
+void tb_line_reset(void) {
+  pin.resets++;
+  for (int ch = 0; ch < tb.cfg.num_ch; ch++) {
+    if (!(pin.reset_mask >> ch & 1)) continue;
+    int old = -1;
+    for (int r = 0; r < KMM_NUM_RATE; r++)
+      if (pin.on[ch][r] && r != tb.es.cfg.rate[ch]) old = r;
+    if (old >= 0)
+      printf("tb: ch%d: the old rate's frame from %.1f ns (simulation) on the pins at the reset, "
+             "%.1f ns into it\n", ch, pin.sof[ch][old], tb.now_sim - pin.sof[ch][old]);
+    else
+      tb_error("ch%d: no frame of a rate other than the port rate on the pins at the reset: the "
+               "stimulus misses its case", ch);
+  }
+  memset(pin.on, 0, sizeof(pin.on));
+  memset(pin.has_other, 0, sizeof(pin.has_other));
+  memset(pin.last_rate, 0, sizeof(pin.last_rate));
+  for (int ch = 0; ch < KMM_MAX_CH; ch++)
+    for (int r = 0; r < KMM_NUM_RATE; r++) pin.line[ch][r].deficit = 0;
+}
+
 int tb_line_opt(const char *name, uint64_t v) {
-  if (!strcmp(name, "measure_min")) measure_min = v;
+  if (!strcmp(name, "pin_ifg")) pin.need = v;
+  else if (!strcmp(name, "rate_back")) pin.back_need = v;
+  else if (!strcmp(name, "rate_starts")) pin.starts_need = v;
+  else if (!strcmp(name, "reset_old_rate")) pin.reset_mask = (int)v;
+  else if (!strcmp(name, "measure_min")) measure_min = v;
   else if (!strcmp(name, "offer_min")) offer_min = v;
   else if (!strcmp(name, "ifg_check")) {
     ifg.need = v;
@@ -180,6 +307,49 @@ uint64_t tb_line_ctr_slack(int ch, int k) {
   return 0;
 }
 
+static void pin_final(void) {
+  for (int ch = 0; ch < tb.cfg.num_ch; ch++)
+    for (int r = 0; r < KMM_NUM_RATE; r++) {
+      const tb_pin_line_t *l = &pin.line[ch][r];
+      if (!l->gaps) continue;
+      char back[96] = "";
+      if (l->returns)
+        snprintf(back, sizeof(back), ", %llu after another rate (%.1f to %.1f)",
+                 (unsigned long long)l->returns, l->ret_min, l->ret_max);
+      if (r == KMM_RATE_10G)
+        printf("MEASURED run_%s pin_ifg_ch%d_%s = %d bytes worst deficit (target at most %d), "
+               "min gap %.0f bytes over %llu gaps%s\n", tb.test, ch, pin_name[r], l->worst,
+               TB_DIC_MAX, l->min, (unsigned long long)l->gaps, back);
+      else
+        printf("MEASURED run_%s pin_ifg_ch%d_%s = %.1f bytes min (target at least %d) over %llu "
+               "gaps%s\n", tb.test, ch, pin_name[r], l->min, KMM_IFG,
+               (unsigned long long)l->gaps, back);
+    }
+  if (pin.gaps < pin.need)
+    tb_error("IFG: %llu gaps at the pins, fewer than %llu", (unsigned long long)pin.gaps,
+             (unsigned long long)pin.need);
+  if (pin.back_need) {
+    printf("MEASURED run_%s rate_back = %llu returns (target at least %llu) to a line whose last "
+           "frame another rate's /S/ met %.1f to %.1f ns before its end, return gaps %.1f to "
+           "%.1f bytes\n", tb.test, (unsigned long long)pin.back,
+           (unsigned long long)pin.back_need, pin.overlap_min, pin.overlap_max, pin.back_gap_min,
+           pin.back_gap_max);
+    if (pin.back < pin.back_need)
+      tb_error("rate back: %llu returns to a line whose last frame another rate's /S/ met, "
+               "fewer than %llu: the stimulus misses its case",
+               (unsigned long long)pin.back, (unsigned long long)pin.back_need);
+  }
+  if (pin.starts_need) {
+    printf("MEASURED run_%s rate_starts = %llu first XGMII starts after another rate (target at "
+           "least %llu), lane 0 required\n", tb.test, (unsigned long long)pin.starts,
+           (unsigned long long)pin.starts_need);
+    if (pin.starts < pin.starts_need)
+      tb_error("start lane: %llu first XGMII starts after another rate, fewer than %llu",
+               (unsigned long long)pin.starts, (unsigned long long)pin.starts_need);
+  }
+  if (pin.reset_mask && !pin.resets) tb_error("reset_old_rate: no block reset in the run");
+}
+
 void tb_line_final(void) {
   if (measure_min) {
     printf("MEASURED run_%s tt_frames_measured = %d (target at least %llu)\n", tb.test, tb.nmeas,
@@ -213,6 +383,7 @@ void tb_line_final(void) {
       tb_error("IFG: %llu back-to-back TT gaps, fewer than %llu", (unsigned long long)ifg.gaps,
                (unsigned long long)ifg.need);
   }
+  if (pin.need) pin_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     if (crossed[ch] || tb.es.pc[ch][KMM_PC_TT_LATE] || tb.es.pc[ch][KMM_PC_SHUFFLE_LATE] ||
         tb.es.late_slack[ch][0] || tb.es.late_slack[ch][1])

@@ -31,6 +31,7 @@ module km_tb_mii #(
   real mon_sof_dut;
   real tx_edge_ns = 0.0;
   real tx_period_ns = 0.0;
+  int gap_nibbles = -1;  // tx_en-low nibbles since the last frame; -1: no frame yet
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
@@ -43,8 +44,11 @@ module km_tb_mii #(
   always @(posedge tx_clk) begin
     if (!rst_n) begin
       mon_active = 0;
+      gap_nibbles = -1;
     end else if (tx_en) begin
       if (mon_active == 0) begin
+        km_tb_phy_tx_gap(CH, RATE, gap_nibbles, 0, $realtime - tx_period_ns);
+        gap_nibbles = -1;
         mon_active = 1;
         mon_nib = 0;
         mon_len = 0;
@@ -78,6 +82,9 @@ module km_tb_mii #(
       end
       km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, mon_err, mon_len);
       mon_active = 0;
+      gap_nibbles = 1;
+    end else if (gap_nibbles >= 0) begin
+      gap_nibbles++;
     end
   end
 

@@ -20,6 +20,7 @@ enum { TB_DIR_TX, TB_DIR_RX };
 typedef struct {
   int ch, rate, dir;
   uint64_t stop_rel, start_rel;   /* ns from the first traffic cycle; start 0: never returns */
+  int idle;                       /* the stop meets an idle line: no frame cut, none lost */
   int stopped, cut_seen, cut_open;
   double cut_sof, cut_end;
   uint64_t lost;                  /* expected frames the dead clock took */
@@ -62,13 +63,14 @@ int tb_phy_opt(const char *name, const char *line) {
     return 1;
   }
   if (strcmp(name, "clk_stop")) return 0;
-  // opt clk_stop <ch> <mii|gmii|xgmii> <tx|rx> <t_stop> <t_start>
-  char phy[16], dir[8];
+  // opt clk_stop <ch> <mii|gmii|xgmii> <tx|rx> <t_stop> <t_start> [idle]
+  char phy[16], dir[8], idle[8] = "";
   int ch;
   unsigned long long t_stop, t_start;
-  if (nstop >= TB_MAX_STOP ||
-      sscanf(line, "%*s %*s %d %15s %7s %llu %llu", &ch, phy, dir, &t_stop, &t_start) != 5 ||
-      ch < 0 || ch >= tb.cfg.num_ch || rate_name(phy) < 0 || (t_start && t_start <= t_stop)) {
+  int fields = sscanf(line, "%*s %*s %d %15s %7s %llu %llu %7s", &ch, phy, dir, &t_stop, &t_start,
+                      idle);
+  if (nstop >= TB_MAX_STOP || fields < 5 || (fields == 6 && strcmp(idle, "idle")) || ch < 0 ||
+      ch >= tb.cfg.num_ch || rate_name(phy) < 0 || (t_start && t_start <= t_stop)) {
     tb_error("case: bad clk_stop option: %s", line);
     return 1;
   }
@@ -86,6 +88,7 @@ int tb_phy_opt(const char *name, const char *line) {
   s->dir = d;
   s->stop_rel = t_stop;
   s->start_rel = t_start;
+  s->idle = fields == 6;
   if (t_start > tb.last_stim) tb.last_stim = t_start;
   return 1;
 }
@@ -230,7 +233,7 @@ void tb_phy_sent(int ch, const kmm_txexp_t *e, double sof) {
 int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later) {
   for (int i = 0; i < nstop; i++) {
     tb_stop_t *s = &stops[i];
-    if (s->dir != TB_DIR_TX || s->ch != ch || later < t_abs(s->stop_rel)) continue;
+    if (s->dir != TB_DIR_TX || s->ch != ch || s->idle || later < t_abs(s->stop_rel)) continue;
     double max_line = (double)kmm_wire_ns(s->rate, KMM_MAX_FRAME);
     double from = t_abs(s->stop_rel) - max_line;
     double until = dead_until(s);
@@ -265,7 +268,7 @@ int tb_phy_may_lose(int ch, const kmm_txexp_t *e, double later) {
 uint64_t tb_phy_ctr_slack(int ch, int k) {
   uint64_t n = 0;
   for (int i = 0; i < nstop; i++)
-    if (stops[i].dir == TB_DIR_TX && stops[i].ch == ch) n += stops[i].lost + 1;
+    if (stops[i].dir == TB_DIR_TX && stops[i].ch == ch && !stops[i].idle) n += stops[i].lost + 1;
   if (!n) return 0;
   switch (k) {
     case KMM_PC_TX: case KMM_PC_ABORT: case KMM_PC_UNDERRUN: case KMM_PC_HOL_DROP:
@@ -364,6 +367,12 @@ void tb_phy_final(void) {
   }
   for (int i = 0; i < nstop; i++) {
     tb_stop_t *s = &stops[i];
+    if (s->idle) {
+      if (s->cut_seen || (s->dir == TB_DIR_TX && tx_open[s->ch][s->rate]))
+        tb_error("ch%d clock stop at %llu ns cut a frame, the stimulus meant an idle line", s->ch,
+                 (unsigned long long)s->stop_rel);
+      continue;
+    }
     if (!s->cut_seen && !(s->dir == TB_DIR_TX && tx_open[s->ch][s->rate])) {
       tb_error("ch%d clock stop at %llu ns cut no frame: the stimulus misses its case", s->ch,
                (unsigned long long)s->stop_rel);

@@ -39,6 +39,7 @@ module km_tb_xgmii #(
   real mon_sof_dut;
   real tx_edge_ns = 0.0;
   real tx_period_ns = 0.0;
+  int gap_lanes = -1;  // lanes from the last /T/ (the IFG's first byte) on; -1: no frame yet
 
   // A symbol sampled at this edge was launched by the block at the previous one: that is when
   // it is on the pins, the convention of the dispatch times and of the documented latencies.
@@ -51,6 +52,7 @@ module km_tb_xgmii #(
   always @(posedge tx_clk) begin
     if (!rst_n) begin
       mon_state = MON_IDLE;
+      gap_lanes = -1;
     end else begin
       for (int lane = 0; lane < 8; lane++) begin
         logic [7:0] d;
@@ -67,9 +69,13 @@ module km_tb_xgmii #(
               mon_err = 0;
               mon_sof_sim = $realtime - tx_period_ns + lane * BYTE_NS;
               mon_sof_dut = dut_now() - tx_period_ns + lane * BYTE_NS;
-            end else if (!(c && d == IDLE)) begin
-              $error("xgmii ch%0d: lane %0d is %s 0x%02x between frames", CH, lane,
-                     c ? "control" : "data", d);
+              km_tb_phy_tx_gap(CH, RATE, gap_lanes, lane, mon_sof_sim);
+              gap_lanes = -1;
+            end else begin
+              if (!(c && d == IDLE))
+                $error("xgmii ch%0d: lane %0d is %s 0x%02x between frames", CH, lane,
+                       c ? "control" : "data", d);
+              if (gap_lanes >= 0) gap_lanes++;
             end
           end
           MON_PREAMBLE: begin
@@ -89,10 +95,12 @@ module km_tb_xgmii #(
             end else if (d == TERM) begin
               km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, mon_err, mon_len);
               mon_state = MON_IDLE;
+              gap_lanes = 1;
             end else if (d == IDLE && km_tb_phy_tx_dead(CH, RATE) != 0) begin
               // a frame cut by a stopped clock may end in idle: the C side judges it
               km_tb_phy_tx_frame(CH, RATE, mon_sof_sim, mon_sof_dut, 1, mon_len);
               mon_state = MON_IDLE;
+              gap_lanes = 1;
             end else begin
               mon_err = 1;  // /E/ marks an aborted frame; the /T/ follows
             end

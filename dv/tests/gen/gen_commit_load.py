@@ -268,6 +268,7 @@ def gen(name, num_ch, seed, n_commits, ahead, fails, moves, title):
     c.opt("load_from", first * CC)
     c.opt("load_to", (cycles - 2) * CC)
     c.opt("max_cycles", (end + 1000000) // 2)
+    c.opt("pin_ifg", 1000)  # a few of the run's frames
     c.write()
     return n_ok
 

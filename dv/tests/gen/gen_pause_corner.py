@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Writes the PAUSE reaction corner cases: back-to-back BE frames of 1 to 16 bytes (one and two
-beats, padded by the MAC) met by a swept PAUSE, and a port-rate change at a commit with an
-old-rate TT frame across the boundary, BE behind it and a PAUSE ending after the swap (scapy)."""
+"""Writes the PAUSE reaction corner cases: back-to-back BE frames of 1 to 16 bytes met by a swept
+PAUSE, a port-rate commit with an old-rate TT frame across the boundary, BE behind it and a PAUSE
+ending after the swap, and a return to the old rate one cycle after such a swap (scapy)."""
 import os
 import random
 import sys
@@ -144,6 +144,71 @@ def gen_pause_rate(old, new):
         length = tt_len[new_bank(x + 1)]
         c.host_frame("tt", 1, x * cc + cc - before - 1000, vl_host_frame(0x0D01, length, rng))
     c.opt("max_cycles", (n_cycles * cc + 400000) // 2)
+    c.opt("pin_ifg", len(c.host) // 2)
+    c.write()
+
+
+# The return case: 100M to 10G at B1, back to 100M at B2 one cycle later. The old bank's 100M TT
+# frame, RESERVE 1 us before B1, ends on the MII pins before B2, its host length swept so that
+# the end moves in 80 ns steps; a 10G BE frame waits from B1 + 5 us for the MAC to let go of the
+# old frame, so it is decided behind that frame's /T/ word, and sent before B2 when it fits there
+# (the scheduler projects the old frame's line with its 100M IFG, units/sched.rst); a 100M BE
+# frame written just before B2, too long for the 10G line before it, is held by the armed
+# boundary and decided at B2.
+BACK_CC = 40000
+BACK_BEFORE = 1000               # old-bank dispatch before B1
+BACK_END = range(-1960, -599, 80)  # old frame's end at the MII pins after B2, ns (whole bytes)
+
+
+def back_len(end):
+    """Host length of a TT frame (SN and FCS added by the writer) that, dispatched BACK_BEFORE
+    before B1, ends on the MII pins end ns after B2: preamble, frame and SN + FCS at 80 ns a byte."""
+    return (BACK_CC + BACK_BEFORE + end) // BYTE_NS["100M"] - 8 - 5
+
+
+def short_be(rng, n):
+    return bytes(Ether(dst=PEER, src=STATION, type=0x88B5)
+                 / Raw(bytes(rng.randrange(256) for _ in range(n - 14))))
+
+
+def gen_pause_back():
+    rng = random.Random("pause_rate_back")
+    cc = BACK_CC
+    c = pause_case("pause_rate_back", "Commit 100M to 10G and back one cycle later, with the old "
+                   "100M TT frame ending on the MII pins near the return and BE at both rates", GEN)
+    pause_ports(c, "100M", ic_dur=cc)
+    c.reg("commit_lead", 6000)
+    c.reg("transition", 1000)
+    c.lines.append("# bank 0: the initial tables")
+    for ch in range(2):
+        c.reg(f"rate{ch}", "100M")
+        c.disp(ch, cc - BACK_BEFORE + 40 * ch, 1)
+    c.vl(1, 0x0D01, "tt", mask=3, flags="tx")
+    c.lines.append("bank 1")  # 10G, no TT: the old frame holds the MAC for most of the cycle
+    for ch in range(2):
+        c.reg(f"rate{ch}", "10G")
+    c.vl(1, 0x0D01, "tt", mask=3, flags="tx")
+    c.lines.append("bank -")
+    trials = list(BACK_END)
+    n_cycles = 4 * len(trials) + 6
+    ups = [4 + 4 * k for k in range(len(trials))]  # B1 at up, B2 at up + 1
+    tt_len = {up - 1: back_len(end) for up, end in zip(ups, trials)}
+    for up in ups:
+        c.lines.append(f"commit {(up - 2) * cc + 5000} 1 {up} ok")
+        c.lines.append(f"commit {up * cc + 10000} 0 {up + 1} ok")
+        for ch in range(2):
+            c.host_frame("be", 1 << ch, up * cc + 5000 + 10 * ch, short_be(rng, 60))
+            c.host_frame("be", 1 << ch, (up + 1) * cc - 300 + 10 * ch, short_be(rng, 400))
+    # one TT frame for each bank-0 dispatch, written after the staging before it (LEAD 2 us); the
+    # one after B2 once the swap's settle is over
+    for y in range(1, n_cycles - 1):
+        if y in ups:
+            continue
+        t = (y - 1) * cc + cc - BACK_BEFORE - 1000 if y - 1 not in ups else y * cc + 5000
+        c.host_frame("tt", 1, t, vl_host_frame(0x0D01, tt_len.get(y, 100), rng))
+    c.opt("rate_back", 4)
+    c.opt("max_cycles", (n_cycles * cc + 400000) // 2)
+    c.opt("pin_ifg", len(c.host) // 2)
     c.write()
 
 
@@ -152,3 +217,4 @@ if __name__ == "__main__":
         gen_pause_short(r)
     for pair in RATE:
         gen_pause_rate(*pair)
+    gen_pause_back()

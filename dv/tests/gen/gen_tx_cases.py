@@ -232,6 +232,7 @@ def gen_tx_rate():
     c.load("rc", 20, 200, 50000, 500, end)
     c.load_be(3, 1000, 1514, 80000, end)
     c.load_be(1, 64, 1514, 5000, end)
+    c.opt("pin_ifg", 100)  # a few of the run's frames
     c.write()
 
 
