@@ -162,6 +162,8 @@ module km_tx_mac
   km_txchunk_t fcs_chunk;
   km_txchunk_t abort_chunk;
   km_txchunk_t idle_chunk;
+  km_txchunk_t gap_chunk;
+  logic gap_flush;
 
   assign slot_free = !chunk_vld_q || chunk_take;
 
@@ -249,7 +251,16 @@ module km_tx_mac
     for (int i = 0; i < LANES; i++) begin
       idle_chunk.lane[i] = TXLANE_IDLE;
     end
+
+    gap_chunk = idle_chunk;  // idles to the end of the last IFG word, at that word's rate
+    gap_chunk.rate = last_rate_q;
+    gap_chunk.n = NBYTES_W'(LANES) - NBYTES_W'(lane_q);
   end
+
+  // Once the port rate differs from the last frame's, the partly idle last IFG word goes to its
+  // adapter at once (the decision gate waits for it), unless a frame of that rate is next.
+  assign gap_flush = (lane_q != '0) && (last_rate_q != host_txm_rate_i)
+                  && !(head_vld && !discard_q && head_beat.sop && (head_meta.rate == last_rate_q));
 
   // Abort targets the newest frame that is not held and whose framing has not ended (its sop
   // may be accepted in the pulse cycle); it fires when the framer reaches that frame's data or
@@ -330,7 +341,12 @@ module km_tx_mac
     end else begin
       unique case (fr_state_q)
         FR_IDLE: begin
-          if (head_vld && !discard_q) begin
+          if (gap_flush) begin
+            if (slot_free) begin
+              chunk_load = 1'b1;
+              chunk_nxt  = gap_chunk;
+            end
+          end else if (head_vld && !discard_q) begin
             if (!head_beat.sop) begin
               drop_pop = 1'b1;  // stray beat outside a frame
             end else if (slot_free) begin

@@ -80,10 +80,10 @@ module km_tx_mac_ahead
       rest_q <= (rest_full > (LEN_W + 1)'(REST_SAT)) ? REST_SAT : REST_W'(rest_full);
       near_q <= (word_vld_i ? NEAR_W'(LANES) : '0) + NEAR_W'(pack_fill_i) +
                 (chunk_vld_i ? NEAR_W'(chunk_skip_i) + NEAR_W'(chunk_n_i) : '0);
-      // after a port-rate change the old rate's words hold up the MAC's one output; the idle
-      // end of an IFG left in the packer between frames goes out with the next PRE
+      // after a port-rate change the old rate's words hold up the MAC's one output, the idle
+      // end of the last IFG included (the framer sends it at once as a GAP chunk)
       other_rate_q <= (word_vld_i && (word_rate_i != rate_i)) ||
-                      ((pack_fill_i != '0) && (pack_rate_i != rate_i) && (fr_state_i != FR_IDLE)) ||
+                      ((pack_fill_i != '0) && (pack_rate_i != rate_i)) ||
                       (chunk_vld_i && (chunk_rate_i != rate_i)) ||
                       ((fr_state_i != FR_IDLE) && (frame_rate_i != rate_i));
     end

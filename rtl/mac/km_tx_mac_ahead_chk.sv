@@ -45,7 +45,7 @@ module km_tx_mac_ahead_chk
     ahead_now = rest_now + int'(pack_fill_i) + (word_vld_i ? LANES : 0) +
                 (chunk_vld_i ? int'(chunk_skip_i) + int'(chunk_n_i) : 0);
     other_now = (word_vld_i && word_rate_i != rate_i) ||
-                (pack_fill_i != '0 && pack_rate_i != rate_i && fr_state_i != FR_IDLE) ||
+                (pack_fill_i != '0 && pack_rate_i != rate_i) ||
                 (chunk_vld_i && chunk_rate_i != rate_i) ||
                 (fr_state_i != FR_IDLE && frame_rate_i != rate_i);
   end
@@ -63,7 +63,8 @@ module km_tx_mac_ahead_chk
   assert property (@(posedge clk) disable iff (!rst_n) sop_acc_i |=> !ahead_ok_o)
   else $error("km_tx_mac: ahead flag still set the cycle after a frame was accepted");
 
-  // once the port rate has held for the pipeline's depth, everything the MAC holds is at it
+  // once the port rate has been stable for two cycles (the flag's pipeline), everything the MAC
+  // holds is at it, the idle end of the last IFG included
   a_ahead_one_rate :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_ok_o && $stable(
       rate_i

@@ -33,7 +33,21 @@ module km_tx_mac_chk
     input logic rec_pop_i,
     input logic [PACK_FILL_W-1:0] pack_fill_i,
     input logic pack_insert_i,
-    input logic [PACK_FILL_W-1:0] pack_end_i
+    input logic [PACK_FILL_W-1:0] pack_end_i,
+    // GAP chunk after a port-rate change
+    input km_rate_e port_rate_i,
+    input logic fr_idle_i,  // framer waiting for a sop
+    input logic [LANE_W-1:0] lane_i,  // framer's lane: idle lanes of the last word when idle
+    input logic head_sop_i,  // a sop at the skid head, not discarded
+    input km_rate_e head_rate_i,
+    input logic slot_free_i,
+    input logic gap_load_i,  // a chunk loaded while idle that is not a PRE
+    input logic chunk_take_i,
+    input km_txchunk_t chunk_i,
+    input km_txlane_t [LANES-1:0] pack_win_i,  // the word the packer is filling
+    input km_rate_e pack_rate_i,
+    input logic pack_emit_i,
+    input logic pack_out_free_i
 );
 
   // disable iff on multi-cycle properties becomes a sampled reset in the linter: checker only
@@ -171,6 +185,64 @@ module km_tx_mac_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    pack_insert_i |-> pack_end_i <= PACK_FILL_W'(PACK_LANES));
 
+  // ---------------------------------------------------------------- GAP chunk
+  logic gap_vld_q;  // the chunk register holds a GAP chunk
+  logic gap_take;
+  logic gap_lanes_idle;
+  logic gap_word_q;  // the output register holds the GAP word
+
+  assign gap_take = gap_vld_q && chunk_take_i;
+
+  // a GAP completes its word (asserted below), so the packer emits it as it takes the chunk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_vld_q  <= 1'b0;
+      gap_word_q <= 1'b0;
+    end else begin
+      if (slot_free_i) gap_vld_q <= gap_load_i;
+      if (pack_out_free_i) gap_word_q <= pack_emit_i && gap_take;
+    end
+  end
+
+  // the lanes the GAP writes and the lanes of its word already in the packer are all idle
+  always_comb begin
+    gap_lanes_idle = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      if ((NBYTES_W'(i) < chunk_i.n) && (chunk_i.lane[i] != TXLANE_IDLE)) gap_lanes_idle = 1'b0;
+    end
+    for (int i = 0; i < LANES; i++) begin
+      if ((PACK_FILL_W'(i) < pack_fill_i) && (pack_win_i[i] != TXLANE_IDLE)) gap_lanes_idle = 1'b0;
+    end
+  end
+
+  // once the port rate differs from the rate of a partly idle last word, an idle framer loads a
+  // GAP chunk of that rate in its next free slot, unless the skid head is a sop of that rate
+  a_gap_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fr_idle_i && (lane_i != '0) && (pack_rate_i != port_rate_i) && slot_free_i
+                   && !(head_sop_i && (head_rate_i == pack_rate_i))
+                   |=> gap_vld_q && (lane_i == '0) && (chunk_i.rate == $past(
+      pack_rate_i
+  )));
+
+  // a GAP taken fills a partly idle word to exactly 8 lanes with idles, at the packer's rate
+  a_gap_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gap_take |-> (chunk_i.kind == CK_IDLE) && (chunk_i.skip == '0)
+                   && (pack_fill_i != '0)
+                   && ((pack_fill_i + PACK_FILL_W'(chunk_i.n)) == PACK_FILL_W'(LANES))
+                   && (chunk_i.rate == pack_rate_i) && gap_lanes_idle);
+
+  c_gap_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_take);
+  // the decision gate waits for the old adapter to take the GAP word
+  c_gap_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) gap_word_q && !phy_txm_rdy_i);
+  // the GAP waits behind a full idle word (/T/ on lanes 5 to 7): two old word times
+  c_gap_wait_two :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  gap_vld_q && txm_phy_vld_o && !phy_txm_rdy_i && !(|term_lane));
+
   // ---------------------------------------------------------------- PAUSE
   a_pause_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,5 +296,18 @@ bind km_tx_mac km_tx_mac_chk u_chk (
     .rec_pop_i          (u_done.rec_pop),
     .pack_fill_i        (u_pack.fill_q),
     .pack_insert_i      (u_pack.insert),
-    .pack_end_i         (u_pack.fill_end)
+    .pack_end_i         (u_pack.fill_end),
+    .port_rate_i        (host_txm_rate_i),
+    .fr_idle_i          (fr_state_q == FR_IDLE),
+    .lane_i             (lane_q),
+    .head_sop_i         (head_vld && !discard_q && head_beat.sop),
+    .head_rate_i        (head_meta.rate),
+    .slot_free_i        (slot_free),
+    .gap_load_i         (chunk_load && (fr_state_q == FR_IDLE) && !meta_load),
+    .chunk_take_i       (chunk_take),
+    .chunk_i            (chunk_q),
+    .pack_win_i         (u_pack.win_q[LANES-1:0]),
+    .pack_rate_i        (u_pack.rate_q),
+    .pack_emit_i        (u_pack.emit),
+    .pack_out_free_i    (u_pack.out_free)
 );
