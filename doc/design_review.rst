@@ -846,11 +846,10 @@ decision) was reviewed before it was built, by two reviewers working cases throu
        frame decided behind its last 64 bytes waits for them at 8 ns a byte in the MAC's one
        output, 400 to 540 ns against 114.
      - The flag is also low while the MAC holds anything at a rate other than the port rate,
-       except the idle end of an IFG left in the packer between frames (counting it held lower
-       frames off until the next held frame). The first new-rate frame may still wait for the
-       old adapter to take that word: up to 58 / 136 / 1,360 ns (listed in ``units/mac.rst``).
-     - tb_pause_rate_1g (passes), tb_pause_rate_100m (fails: 634 ns against 151, listed);
-       km_tx_mac_ahead_chk (a_ahead_one_rate) in tb_tx_rate, tb_commit_load
+       the idle end of the last IFG included; the framer sends that end at once as a GAP chunk
+       at its own rate (next table), so lower frames wait only for the old adapter to take it.
+     - tb_pause_rate_1g, tb_pause_rate_100m (81.5 and 1.7 ns against 151); km_tx_mac_ahead_chk
+       (a_ahead_one_rate) in every top-level test
    * - P4
      - m
      - Throughput claim: "at 10G the MAC holds more than 64 only under backpressure" is false.
@@ -859,3 +858,69 @@ decision) was reviewed before it was built, by two reviewers working cases throu
        runs at 10G with 18- and 64-byte frames gave 22 ns and the same frame times as without
        the gate.
      - tb_tx_tt_10g, tb_commit_load (line load figures)
+
+GAP chunk after a port-rate change
+----------------------------------
+
+The GAP chunk and the decision gate that counts the old rate's idle lanes (``units/mac.rst``,
+transmit and decision gate) were reviewed before they were built, by two reviewers working
+cases through the plan; a fault both found is one row. Lane p is the first FCS lane, d the DIC
+deletion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 44 26 18
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - G1
+     - M
+     - The wait after a rate change was given as one old word time after the /T/ word. With /T/
+       on lane 5 to 7 (p = 1 to 3; at 10G d < p) a full idle word comes between the /T/ word and
+       the GAP word: a 205-byte 1G frame from lane 0 (p = 1) behind a full GMII adapter waits
+       128 + 6 ns, against 64 + 6; a 69-byte 100M frame 1,280 + 6 ns, against 640 + 6. With the
+       old clock stopped the word waits about 256 ns, until the DEAD gate drops it.
+     - Stated from the lane arithmetic: at most two old word times after the /T/ word, 12.8 /
+       128 / 1,280 ns, plus 3 cycles; the stopped clock's 256 ns and the drop. No requirement
+       figure moves: the gate only holds lower decisions.
+     - tb_pause_rate_1g (p = 1, ``c_gap_wait_two``), tb_pause_rate_100m (p = 5, ``c_gap_wait``);
+       the figure itself: none yet
+   * - G2
+     - M
+     - An optional term, no GAP while the last frame's rate is the armed commit's next rate:
+       with a commit back to 100M armed while a 1,518-byte 100M frame drains after a swap to
+       10G, the 100M idle lanes stay in the packer and keep the gate closed for about 100 µs;
+       RC queues fill and HOL_TIMEOUT drops critical frames.
+     - Not built: the GAP depends only on the port rate and the last frame's rate.
+     - none yet (no test arms a commit back while an old-rate frame drains)
+   * - G3
+     - m
+     - A held frame framed at the next bank's rate just before a swap, the port still at the old
+       rate, gets a GAP at its own, the new, rate; the held frame behind it, its sop not yet at
+       the skid head, starts on lane 0 instead of lane 4: gap 16 to 19 bytes where lane 4 gives
+       12 to 15, 3.2 ns later at 10G. The plan said the GAP runs at the old rate.
+     - Stated in ``units/mac.rst`` (held frames, GAP rate); inside the scheduler's 8-byte lane
+       pad and the 16 ns TT bound (4.2 + 3.2 ns).
+     - tb_commit_load, tb_commit_load_flight (TT dispatches 0-200 ns after rate-changing
+       boundaries, every TT window checked); the gap itself: none yet
+   * - G4
+     - m
+     - The checker text stated both new invariants without their conditions: the gate was
+       still set in the two cycles after a rate change with 100M idle lanes in the packer, and
+       an old-rate sop at the skid head forms a PRE, not a GAP.
+     - ``units/mac.rst`` (Checks) and the checkers carry the conditions: a_ahead_one_rate once
+       the rate has been stable two cycles, a_gap_flush unless the skid head is a sop of that
+       word's rate; a_gap_idle; cover points c_gap_flush, c_gap_wait, c_gap_wait_two.
+     - every top-level test (km_tx_mac_chk, km_tx_mac_ahead_chk)
+   * - G5
+     - m
+     - The plan changed only ``units/mac.rst``: the known issues, row P3 and the verification
+       results still gave tb_pause_rate_100m as failing, and the figures of the 10G-to-1G,
+       1G-to-100M and 100M-to-1G cases were dropped without a run, 690.3 ns of them against a
+       737 ns bound.
+     - The documents changed together; the three cases run again and their figures kept.
+     - tb_pause_rate_10g_1g, tb_pause_rate_1g_100m, tb_pause_rate_100m_1g (499.8 / 246.1 /
+       519.3 ns against 737 / 7,177 / 737)

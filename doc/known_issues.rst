@@ -11,12 +11,7 @@ Listed in ``dv/known_failures.txt`` with the text (an assertion name) that the f
 the run must show: they run in ``make test`` and such a failure is reported as known, not
 counted. Any other failure of a listed test counts, as does a missing result.
 
-* tb_pause_rate_100m (``PAUSE``): after a commit from 100M to 10G, a BE frame starts up to
-  634.1 ns after a PAUSE end, against the MAC unit's 151 ns at 10G. The decision gate holds
-  lower frames while the MAC holds words of another rate, but leaves out the idle end of the
-  last IFG in the packer (counting it held lower frames off until the next held frame); the
-  first new-rate frame then waits for the old adapter to take that word, up to 1,360 ns from
-  100M (``units/mac.rst``). The same case from 1G (tb_pause_rate_1g) passes.
+None: ``dv/known_failures.txt`` lists no test.
 
 Not built or not run
 --------------------
@@ -26,7 +21,8 @@ Not built or not run
   CI command builds the tests with coverage, which adds to the 2-core time (below).
 * ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out clean under
   the port minimum delays and the sign-off gates: km_buf_dist, km_sync_log, km_sch_cmt,
-  km_rx_mac, km_time_base, km_tx_mac. Laid out clean only under the earlier constraints (one
+  km_rx_mac, km_time_base, km_tx_mac (before its GAP chunk, a few gates in the framer's idle
+  state; not re-run). Laid out clean only under the earlier constraints (one
   port delay for minimum and maximum) and older RTL, not yet re-run: km_phy_if, km_rc_shaper
   (the first with macros).
   Not run, for lack of machine time (layouts of 6-140 min each at a load of 15-40,
@@ -195,6 +191,14 @@ Not covered by a project test
   frame staged from the armed bank and sent after the swap while the next commit is armed goes
   at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
   the suite.
+
+* The GAP chunk after a port-rate change (``units/mac.rst``): no directed test. The two-word
+  wait (/T/ on lane 5 to 7) occurs in tb_pause_rate_1g and the one-word wait in
+  tb_pause_rate_100m (cover points ``c_gap_wait_two``, ``c_gap_wait``), but no test measures the
+  wait against its 12.8 / 128 / 1,280 ns, checks the IFG at the old adapter's pins after a swap,
+  swaps with the old clock stopped and the GAP word waiting, resets the block with it waiting,
+  frames a 10G held frame just before a swap with another behind it (the 16- to 19-byte gap), or
+  swaps back to the old rate while an old-rate frame still drains.
 
 * The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched draws the
   lane at random rather than from a deficit idle count, so the MAC's own choice is run only at

@@ -2117,37 +2117,49 @@ the new rate once the new adapter is open (a 72-byte PAUSE takes 57.6 / 576 / 5,
 of the new rate. A new bank at a slower rate gets a short TT frame (the old bank's long one
 would fill its cycle), dispatched after the first BE frame behind the old frame has room.
 
-Results (seeds of the make fragment; run times wall-clock on the shared machine):
-tb_pause_short_10g passes at 120.1 ns worst (67 of 67 PAUSEs with a frame in progress, 13 s),
-tb_pause_short_1g at 666.0 ns (81 of 84, 38 s) and tb_pause_rate_1g at 88.1 ns (9 of 60,
-132 s); the short cases catch a decision made while a short frame's pad is still to frame, the
-rate case one made behind old-rate words. tb_pause_rate_100m fails (165 s), a known failure
-(``known_issues.rst``): with PAUSE ends 3,060 to 3,510 ns after the swap a 10G BE frame starts
-228.5 to 634.1 ns after the PAUSE end (4 of 38 PAUSEs), nothing else. The excess (up to 483 ns,
-under one 8-byte word at 100M) fits the limit the MAC unit lists (the first frame at the new
-rate waits for the old adapter to take the idle end of the last IFG, up to 1,360 ns from 100M);
-it was not traced further. The 1G-to-10G sweep does not show that limit's 136 ns. With these,
-tb_tx_pause, tb_rc_prio (0 inversions, slack 1,038 ns), tb_commit_load (52 of 52 commits on the
-named cycle), unit_tt_sched and tb_tx_tt_10g pass; the rest of ``make test``
-(tb_sync_loss_launch and tb_rx_vl_asap7 among them) was not run on this design.
+Results (seeds of the make fragment; run times wall-clock on the shared machine, at most three
+runs side by side): tb_pause_short_10g passes at 120.1 ns worst (67 of 67 PAUSEs with a frame in
+progress, 9 s), tb_pause_short_1g at 666.0 ns (81 of 84, 31 s), tb_pause_rate_1g at 81.5 ns (9
+of 60, 85 s) and tb_pause_rate_100m at 1.7 ns (1 of 38, 79 s); the short cases catch a decision
+made while a short frame's pad is still to frame, the rate cases one made behind old-rate words,
+the idle end of the last IFG included (tb_pause_rate_100m: 634.1 ns without the GAP chunk).
 
 The other pairs: ``make run_tb_pause_rate_10g_1g`` passes at 499.8 ns worst against 737 (6 of 42
-PAUSEs with a frame in progress; 5 BE frames behind the 10G frame in a hold, latest 85.7 ns after
-the PAUSE end; 47 s), ``make run_tb_pause_rate_1g_100m`` at 206.1 ns against 7,177 (6 of 66; 6
-behind the 1G frame, latest 206.1 ns; 360 s) and ``make run_tb_pause_rate_100m_1g`` at 690.3 ns
-against 737 (47 of 122; 27 behind the 100M frame, latest 690.3 ns, the figure growing by the
-sweep's step as the PAUSE end moves earlier until the frame is held; 221 s). The same wait for the
-old adapter that fails tb_pause_rate_100m stays under the 1G bound, with 47 ns to spare.
-From 10G to 100M the case cannot be formed, so no test has it: a 100M PAUSE ends 5.8 us after
-the swap at the earliest, and the BE frame behind the 10G frame (870 ns past the boundary)
-starts about 1.0 us after it (a trial run of that shape, seed 126: 0 of 18 PAUSEs met one). With these, the pause sweeps pass as before
-(tb_pause_sweep_10g / 1g / 100m at 108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause (holds 204.22
-/ 153.67 / 54.21 us), tb_tx_pause_station and tb_tx_rate, which share the BE destination test with
+PAUSEs with a frame in progress; 5 BE frames behind the 10G frame in a hold, latest 85.7 ns
+after the PAUSE end; 59 s), ``make run_tb_pause_rate_1g_100m`` at 246.1 ns against 7,177 (6 of
+66; 6 behind the 1G frame, latest 246.1 ns; 286 s) and ``make run_tb_pause_rate_100m_1g`` at
+519.3 ns against 737 (22 of 122; 4 behind the 100M frame, latest 80.1 ns; 278 s). Without the
+GAP chunk these were 206.1 ns and 690.3 ns (27 behind the 100M frame): lower decisions now wait
+for the old adapter to take the GAP word. From 10G to 100M the case cannot be formed, so no test
+has it: a 100M PAUSE ends 5.8 us after the swap at the earliest, and the BE frame behind the 10G
+frame (870 ns past the boundary) starts about 1.0 us after it (a trial run of that shape, seed
+126: 0 of 18 PAUSEs met one). With these, the pause sweeps pass as before (tb_pause_sweep_10g /
+1g / 100m at 108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause (holds 204.22 / 153.67 / 54.21
+us), tb_tx_pause_station and tb_tx_rate, which share the BE destination test with
 ``pause_rate_case`` in ``km_tb_txchk.c``. Not covered: the flight configuration, short frames at
 100M, PAUSE ends before the swap (a PAUSE of the new rate there meets a closed adapter), and a
-PAUSE of the old rate taken by the old adapter during TRANSITION (the MAC loads its quanta in bit
-times of the port rate, ``units/mac.rst``; the testbench counts them at the receiving adapter's
-rate).
+PAUSE of the old rate taken by the old adapter during TRANSITION (the MAC loads its quanta in
+bit times of the port rate, ``units/mac.rst``; the testbench counts them at the receiving
+adapter's rate).
+
+GAP chunk after a port-rate change (``units/mac.rst``), runs on this design (seeds of the make
+fragments, bench and flight builds): ``make lint`` clean; unit_rx_mac and unit_crc32 pass; the
+PAUSE cases above; tb_rc_prio 0 inversions (slack 1,038 ns) and 0 tie-order violations over
+1,100 RC frames; tb_tx_pause_station holds 199.83 / 153.68 / 51.33 us; tb_tx_tt_10g 4.1 ns over
+10,240 TT frames (98.3 % offered, 94.6 % busy), tb_tx_tt_1g 4.5 ns (98.2 %, 83.8 %); tb_commit
+and tb_commit_b TT shuffle lateness 760.0 / 755.8 ns against 1,247; tb_commit_transition
+504..644 ns; tb_commit_load 52 of 52 commits on the named cycle, load 93.0 / 93.2 %, shuffle
+lateness 1,192.1 ns; tb_commit_load_flight 22 of 22, load 92.6 / 91.6 / 92.6 %, 1,155.4 ns;
+tb_phy_dead_tx loses 6 and 2 frames (114.4 and 36.0 us of line) within the rule; tb_phy_dead_rx,
+tb_rx_port_drops, tb_be_loop and tb_flight_smoke pass, and so do the other rate-change cases
+tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0, tb_rx_rate_tt, tb_sync_loss_launch (7.5
+ns), tb_tx_lead_100m, tb_tx_lead_commit, tb_tx_lead_cycle, tb_tx_lead_edge, tb_tx_lead_edge_1g,
+tb_tx_lead_short and tb_tx_ifg_dic (mean gap 11.870 bytes, 11 to 15, deficit 3). Coverage builds
+of tb_pause_rate_100m and tb_pause_rate_1g hit c_gap_flush 66 and 101 times, c_gap_wait for
+12,123 and 1,860 cycles and c_gap_wait_two for 0 and 1,860: about 319 cycles (one 640 ns MII
+word) per swap to 10G from 100M, and 31 + 31 cycles (two 64 ns GMII words) per swap from 1G, as
+the lane arithmetic gives for their 65- and 205-byte frames (p = 5 and 1). Not run on this
+design: the rest of ``make test``, the suite's coverage, elab, formal and mutants.
 
 Mutants
 -------

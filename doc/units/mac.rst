@@ -43,6 +43,8 @@ FCS        FCS (filled in from the CRC register), /T/, 3 idle  after the last da
 ABORT      /E/, /T/, 6 idle                                    abort
 IDLE       the rest of the IFG: 8 idle (5 after ABORT), less   after FCS or ABORT
            the DIC deletion
+GAP        idles to the end of the last IFG word, at the last  framer idle, port rate
+           frame's rate                                        changed (below)
 =========  ==================================================  =======================
 
 The IFG counts /T/ as its first byte: /T/ plus 11 idles is 12 byte times from the last FCS byte
@@ -68,11 +70,20 @@ The word with a held frame's /S/ carries ``hold``. A held /S/ on lane 4 leaves 4
 chunk), which steps that frame's launch 3 ns earlier (``units/sched.rst``, launch). Back-to-back
 held frames then keep the IFG between 9 and 15 bytes and average 12, like any other frames:
 69-byte held frames leave with gaps of 11, 11, 11 and 15 bytes, where lane 0 alone would need
-11, 11, 11 and 19.
+11, 11, 11 and 19. A held frame framed at the next bank's rate just before a swap, the port
+still at the old rate, ends with a GAP at its own (the new) rate unless the next frame's sop is
+already at the skid head; a held frame behind it then loses its lane-4 start: a gap of 16 to 19
+bytes where lane 4 gives 12 to 15, up to 3.2 ns later at 10G, inside the scheduler's lane pad
+(``units/sched.rst``).
 
-The last IFG word, if partly idle, stays in the packer until the next frame's PRE fills it.
-It holds only idles, so the PHY sends idle meanwhile. Every other word, including the /T/
-word and full idle words, is pushed as soon as it is complete.
+The last IFG word, if partly idle, stays in the packer until the next frame's PRE fills it. It
+holds only idles, so the PHY sends idle meanwhile. Every other word, including the /T/ word and
+full idle words, is pushed as soon as it is complete. Once the port rate differs from the rate
+of the last frame framed, the idle framer fills that word with a GAP chunk at that frame's rate
+in its next free slot, unless the sop at the skid head is of that rate (its PRE fills the word):
+the word goes to its own adapter without waiting for a frame, that line gets its IFG and the
+GAP's idles, and the next PRE, at the new rate, starts on lane 0 with no skip. Without a rate
+change the framer sends no GAP.
 
 Outputs:
 
@@ -142,10 +153,10 @@ over                                               (2 NUM_VL + 2v)   cycles, one
 Decision gate. The scheduler decides a lower-class frame only while ``txm_sch_ahead_ok_o`` is
 set and no held frame is still in the PHY hold (``units/sched.rst``, decision). The flag
 (``km_tx_mac_ahead``) means: every frame accepted has its PRE chunk formed, nothing in the MAC
-is at a rate other than the port rate (old-rate words would hold up its one output at the old
-rate after a rate change; the idle end of an IFG left in the packer between frames excepted),
-and the MAC holds or has still to frame at most 64 line bytes, the 64 the table counts (skid
-16, chunk 8, packer 16, word 8, FCS 4, IFG 12):
+is at a rate other than the port rate (old-rate words, the idle end of the last IFG included,
+would hold up its one output at the old rate after a rate change), and the MAC holds or has
+still to frame at most 64 line bytes, the 64 the table counts (skid 16, chunk 8, packer 16, word
+8, FCS 4, IFG 12):
 
 =====================  ==============================================================
 term                   line bytes
@@ -164,6 +175,17 @@ rest is in the sum. A port-rate change reaches the flag two cycles late, inside 
 settle. A short frame, whose pad the MAC makes after the stream has ended, thus holds the next
 decision until its pad is framed.
 
+After a port-rate change lower frames wait until the old adapter has taken the GAP word. With
+the last FCS on lanes p to p+3, /T/ is on lane p+4 mod 8 and 11 idles follow (at 10G less the
+DIC deletion d). For p = 1 to 3 (/T/ on lane 5 to 7; at 10G with d < p) they fill the next word
+and spill into a third, the GAP's; otherwise the word right after the /T/ word is the GAP's or a
+full idle word. The wait is thus at most two word times of the old rate after that adapter took
+the /T/ word, 12.8 / 128 / 1,280 ns from 10G / 1G / 100M, plus 3 cycles until the flag is set
+(on an idle old line, within the scheduler's settle); the first frame at the new rate then
+starts as on an idle line. With the old clock stopped the word waits until that adapter's gate
+goes DEAD, about 256 ns (``CLK_DEAD_NS``, ``units/phy.rst``), and drops it (no ``phy_dead``: it
+carries no frame); while the gate flushes after the clock's return it waits for LIVE.
+
 Line time. The flag reopens with at least 57 bytes still in the MAC: 456 / 4,560 ns of line at
 1G / 100M, far above the next frame's decision to sop at the MAC. At 10G it is 46 ns, plus the
 PHY FIFO's 64 bytes whenever the MAC is backpressured. Without backpressure, back-to-back minimum
@@ -174,11 +196,10 @@ The testbench holds BE starts and priority to these figures, priority with v tak
 (``dv/tb/km_tb_txchk.c``): tb_tx_pause and tb_tx_pause_station check BE starts against the
 PAUSE figures, tb_rc_prio priority. tb_pause_sweep_10g, _1g and _100m (seeds 103, 101, 102)
 measure the last BE start after a swept PAUSE: 108.4 / 564.1 / 5,028.3 ns against 151 / 737 /
-7,177; tb_pause_short_10g and _1g 120.1 / 666.0 ns with padded short frames, tb_pause_rate_1g
-88.1 ns after a commit from 1G to 10G; tb_pause_rate_10g_1g, _1g_100m and _100m_1g 499.8 /
-206.1 / 690.3 ns after commits 10G to 1G, 1G to 100M and 100M to 1G. After a commit from 100M to
-10G, tb_pause_rate_100m measures 634.1 ns (a known failure, Known limits). No make target measures the decision-to-/S/
-terms themselves.
+7,177; tb_pause_short_10g and _1g 120.1 / 666.0 ns with padded short frames; tb_pause_rate_1g
+and _100m 81.5 / 1.7 ns after commits from 1G and from 100M to 10G; tb_pause_rate_10g_1g,
+_1g_100m and _100m_1g 499.8 / 246.1 / 519.3 ns after commits 10G to 1G, 1G to 100M and 100M to
+1G. No make target measures the decision-to-/S/ terms themselves.
 
 Receive
 -------
@@ -285,7 +306,11 @@ Bound checkers ``km_tx_mac_chk``, ``km_tx_mac_ahead_chk`` and ``km_rx_mac_chk`` 
   most 4 frames outstanding, a pending abort aims at a frame in flight, a held frame is never
   cut, skid and record queues never over- or underflow, packer fill bounds, PAUSE load and
   clear; the decision gate set only while the unpipelined count is at most 64 and no accepted
-  frame waits for its PRE, and no frame framed past its length.
+  frame waits for its PRE and, once the port rate has been stable for two cycles, only while no
+  word, chunk, packer lane or frame in the MAC is at another rate; no frame framed past its
+  length; an idle framer whose partly idle last word is at a rate other than the port rate loads
+  a GAP chunk of that rate in its next free slot, unless the skid head is a sop of that word's
+  rate, and a GAP taken fills that word to exactly 8 lanes with idles at the packer's rate.
 - receive: sop and eop alternate, empty and flags only at eop, frame length bound, stamp queue
   never over- or underflows, one beat per cycle from the checker, every verdict reported, PAUSE
   pulse beside its event, octets only with rx, an oversize frame's event once and before the next
@@ -297,8 +322,5 @@ Known limits
 - Lane-4 frames at 10G deliver their end one XGMII word (or one quiet core cycle) later.
 - After /S/ inside a frame, a bad preamble of the new frame is flagged on that frame instead of
   dropping it.
-- Right after a port-rate change, the first frame at the new rate waits for the old adapter to
-  take the idle end of the last IFG from the packer: up to that adapter's content, 58 / 136 /
-  1,360 ns from 10G / 1G / 100M, on top of the decision-to-/S/ figure.
 - The DIC deficit is kept across idle periods; it only ever shortens a gap after the line was
   already idle longer, which is safe.
