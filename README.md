@@ -216,7 +216,7 @@ named) and `make synth`. Targets are the requirements' figures.
 | same on GMII (98.2 % offered, 83.8 % busy) | 4.5 ns worst over 10,240 frames | 24 ns | `make test`, tb_tx_tt_1g |
 | RC VL output jitter at 1 Gbit/s, six VLs, BAG 50–250 µs, Lmax 128–1,518 | 24.3 µs worst VL | 70.9 µs (40 µs + Σ(20 + Lmax) × 8 / 1 Gbit/s) | `make test`, tb_rc_jitter |
 | RC VL output jitter at 1 Gbit/s with the block as SM (20 µs integration cycles), ten VLs of 1,518-byte frames eligible just after a PCF (flight) | 114.9 µs worst VL | 163.0 µs | `make test`, tb_pcf_rc_jitter |
-| last BE start after the end of a received PAUSE, PAUSE swept across BE bursts with MAC-padded frames, 10G / 1G / 100M; bursts of 1- to 16-byte frames 10G / 1G; after a commit 1G → 10G and 100M → 10G | 108.4 / 564.1 / 5,028.3 ns; 120.1 / 666.0 ns; 88.1 ns and 634.1 ns (100M → 10G misses, known issues) | 151 / 737 / 7,177 ns (the specification's, MAC unit; not a requirements figure) | `make test`, tb_pause_sweep_10g/_1g/_100m, tb_pause_short_10g/_1g, tb_pause_rate_1g/_100m |
+| last BE start after the end of a received PAUSE, PAUSE swept across BE bursts with MAC-padded frames, 10G / 1G / 100M; bursts of 1- to 16-byte frames 10G / 1G; after a commit 1G → 10G, 100M → 10G, 10G → 1G, 1G → 100M, 100M → 1G (bound of the new rate) | 108.4 / 564.1 / 5,028.3 ns; 120.1 / 666.0 ns; 81.5, 1.7, 499.8, 246.1, 519.3 ns | 151 / 737 / 7,177 ns (the specification's, MAC unit; not a requirements figure) | `make test`, tb_pause_sweep_10g/_1g/_100m, tb_pause_short_10g/_1g, tb_pause_rate_1g/_100m/_10g_1g/_1g_100m/_100m_1g |
 | synchronized time against the network model's global time after 100 integration cycles of 20 µs, two peer SMs, clk_core at +100 ppm | 2.5 ns | 40 ns | `make test`, tb_sync_sc |
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
