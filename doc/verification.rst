@@ -2247,7 +2247,11 @@ tb_rate_disabled        passes: first XGMII /S/ of both ports on lane 0 after th
 
 In tb_pause_rate_back the 10G frame is sent before B2 in the 12 steps whose old frame ends at
 least 1,080 ns before B2 and overlaps the MII frame in 9 of them on each port; from 1,000 ns on it waits for
-B2 and leaves at 100M. While B2 is armed a lower frame must fit before it after ``line_free``,
+B2 and leaves at 100M. Before B2 the frame is held by the MAC's decision gate until no old-rate
+word is left in the MAC (MAC unit, Decision gate) and its /S/ by the MII adapter taking the old
+IFG's idle end (MAC unit, Known limits), both on the old frame's 640 ns word grid from its fixed
+dispatch: /S/ about 2.0 us before B2 for old frames ending 1,960 to 1,640 ns before it, 1.4 us for
+1,560 to 1,080 ns. While B2 is armed a lower frame must fit before it after ``line_free``,
 the old frame's projected end with its 12-byte IFG at 100M (``units/sched.rst``), so the MII IFG
 is over before B2 whenever a 10G frame went in between, and the 100M frame after B2 starts at
 least 15.5 bytes after the old frame. The return this test forms therefore cannot show an old
