@@ -190,7 +190,9 @@ Queues and commands
 ``ttpop`` answers two cycles later, or after a settle (below). ``cmd`` RC/BE pops the queue head, TT takes the given cell;
 drop releases the replica. A done with ``aborted`` puts an RC/BE replica back at the head of its
 queue (TT, or a disabled channel: released). A push over ``ref_limit[ch][class]`` or into a full
-ring, or to a disabled channel, is released for that channel only. A disabled channel's RC/BE
+ring, or to a disabled channel, is released for that channel only. The per-class full flags are
+registered from the next count against the limit of the cycle before (asserted equal to the
+compare of the count), so a ``REF_LIMIT`` write applies from the second cycle after it. A disabled channel's RC/BE
 queues are popped and released; its TT rings are flushed (``tt_flush``) by the disable flush:
 128 cycles after the disable, so frames admitted before it are in their rings, one VL per
 cycle or so; a disable during a pass starts it again. On the ring port it comes last (pop,

@@ -241,9 +241,14 @@ a new origin) restarts the steps, and meanwhile the boundary is early, which onl
 frames back for a few cycles. Held frames are not limited by it.
 
 Launch [T1]. Each held frame pushed gets one entry in the launch queue with its rate; at
-``dispatch − launch_comp[rate]`` (a PCF: its ``launch``; compensated for the one-cycle step)
-the Gray count of that adapter steps. The queue runs whatever sync does. The MAC reports each
-held frame's /S/ in push order (``txm_sch_held_sop_i``); one on lane 4 (10G,
+``dispatch − launch_comp[rate]`` (a PCF: its ``launch``) the Gray count of that adapter steps.
+The head's compare against ``now`` is registered, so the pop and the queue start from a flop;
+the Gray count changes two cycles after the compare, so the entry holds its time less 4 ns.
+A head is compared from its first cycle at the head, so one already due then (pushed after its
+launch time, or less than a cycle behind the step before it) steps in its second cycle there. A
+frame pushed late is not held by that: its /S/ is at least the idle-line decision-to-/S/ time
+(77 / 131 / 715 ns, ``units/mac.rst``) behind the push. The queue runs whatever sync does. The
+MAC reports each held frame's /S/ in push order (``txm_sch_held_sop_i``); one on lane 4 (10G,
 ``txm_sch_sop_lane4_i``) leaves 3.2 ns after its word's edge, so its entry, if not yet stepped,
 moves 3 ns earlier (the nearest mean at the compare's 2 ns steps): the queue is a km_fifo_sync
 and a flop per slot marks the entry, whose step then compares ``now + 3 ns`` with its time. The
@@ -394,7 +399,8 @@ tracked frame at the MAC, once, one start per decision, a lower start on a head 
 the MAC's gate set, no held frame waiting for its launch step and the last held frame's launch +
 T/2 + 1 ns passed, output FIFO and credits of the shaper;
 a PCF's launch at or after its dispatch with ``wait = launch − dispatch``, its launch event
-still ahead when it is pushed and stepped in the first cycle its time is reached, and the tc
+still ahead when it is pushed and stepped in the cycle after the first one its time is reached
+(the launch queue's registered compare is the head's, made a cycle before), and the tc
 bytes on the MAC stream equal to the slot's tc plus ``wait x 2^16``; the next IN counted
 neither beside its held slot nor after its PCF left, and never behind ``now``.
 Private smoke benches, not part of the suite, ran on both configurations with the checkers

@@ -103,17 +103,17 @@ module km_buf_txq
   logic ch_en;
   assign ch_en = host_all_regs_i.ch_en[CH];
 
+  // cls_full_q is cls_cnt_q >= ref_limit_q, registered from the next count (below), so a push
+  // decision starts from a flop; the limit is taken a cycle late to match.
   km_cell_cnt_t [NUM_CLS-1:0] cls_cnt_q;
-  logic         [NUM_CLS-1:0] cls_full;
-  for (genvar k = 0; k < NUM_CLS; k++) begin : g_full
-    assign cls_full[k] = (cls_cnt_q[k] >= host_all_regs_i.ref_limit[CH][k]);
-  end
+  km_cell_cnt_t [NUM_CLS-1:0] ref_limit_q;
+  logic         [NUM_CLS-1:0] cls_full_q;
 
   // room for settle appends: TT replicas below the limit, saturated at 4
-  km_cell_cnt_t cls_tt_gap;
-  logic [2:0] cls_tt_room;
-  assign cls_tt_gap = host_all_regs_i.ref_limit[CH][CLS_TT] - cls_cnt_q[CLS_TT];
-  assign cls_tt_room = cls_full[CLS_TT] ? 3'd0 :
+  km_cell_cnt_t               cls_tt_gap;
+  logic         [        2:0] cls_tt_room;
+  assign cls_tt_gap = ref_limit_q[CLS_TT] - cls_cnt_q[CLS_TT];
+  assign cls_tt_room = cls_full_q[CLS_TT] ? 3'd0 :
       ((cls_tt_gap >= km_cell_cnt_t'(4)) ? 3'd4 : 3'(cls_tt_gap));
 
   // release arbiter sources
@@ -215,7 +215,7 @@ module km_buf_txq
           end
         end
         RO_PUSH: begin
-          if (!ch_en || cls_full[CLS_TT] || (row_rd.cnt == 2'(TT_RING))) begin
+          if (!ch_en || cls_full_q[CLS_TT] || (row_rd.cnt == 2'(TT_RING))) begin
             ring_qdrop = 3'd1;
             ring_rel_n = 3'd1;
             ring_rel_head[0] = ring_new_q.head;
@@ -500,7 +500,7 @@ module km_buf_txq
 
   assign push_cls = (push_i.cls == KM_CLS_BE) ? 2'(CLS_BE) : 2'(CLS_RC);
   assign lq_push_req = push_vld_i && (push_i.cls != KM_CLS_TT);
-  assign lq_push_fail = !ch_en || cls_full[push_cls];
+  assign lq_push_fail = !ch_en || cls_full_q[push_cls];
 
   always_comb begin
     flush_qi = '0;
@@ -660,12 +660,37 @@ module km_buf_txq
     else if (flush_gnt) flush_qi_q <= flush_qi;
   end
 
+  // The full flag of the next count: the compare for each step the count can take (cls_inc -
+  // cls_dec, -3 to 3) is made from flops, and the step only selects one, a shorter path than
+  // the count's own sum.
+  localparam int STEP_MAX = 3;
+  localparam int STEP_N = 2 * STEP_MAX + 1;
+  localparam int STEP_W = $clog2(STEP_N);
+  typedef logic [CELL_CNT_W:0] cnt_ext_t;  // a count plus STEP_MAX without overflow
+
+  logic [NUM_CLS-1:0][STEP_N-1:0] full_at;  // full after a step of s - STEP_MAX
+  logic [NUM_CLS-1:0][STEP_W-1:0] step_idx;
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLS; k++) begin
+      for (int s = 0; s < STEP_N; s++) begin
+        full_at[k][s] = (cnt_ext_t'(cls_cnt_q[k]) + cnt_ext_t'(s)) >=
+            (cnt_ext_t'(host_all_regs_i.ref_limit[CH][k]) + cnt_ext_t'(STEP_MAX));
+      end
+      step_idx[k] = STEP_W'(cls_inc[k]) + STEP_W'(STEP_MAX) - STEP_W'(cls_dec[k]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cls_cnt_q <= '0;
+      cls_cnt_q   <= '0;
+      ref_limit_q <= '0;
+      cls_full_q  <= '1;
     end else begin
       for (int k = 0; k < NUM_CLS; k++) begin
-        cls_cnt_q[k] <= cls_cnt_q[k] + km_cell_cnt_t'(cls_inc[k]) - km_cell_cnt_t'(cls_dec[k]);
+        cls_cnt_q[k]   <= cls_cnt_q[k] + km_cell_cnt_t'(cls_inc[k]) - km_cell_cnt_t'(cls_dec[k]);
+        ref_limit_q[k] <= host_all_regs_i.ref_limit[CH][k];
+        cls_full_q[k]  <= full_at[k][step_idx[k]];
       end
     end
   end

@@ -1,6 +1,6 @@
 // Bound checker for km_buf_txq: done FIFO never overflows, a command pops the head it was decided
-// on and is answered, replica counts never underflow, handshakes hold, a settle write fits its
-// ring row.
+// on and is answered, replica counts never underflow and match their full flags, handshakes hold,
+// a settle write fits its ring row.
 module km_buf_txq_chk
   import km_pkg::*;
   import km_buf_pkg::*;
@@ -30,6 +30,8 @@ module km_buf_txq_chk
     input km_src_e                 done_src,
     input logic                    dfifo_push,
     input km_cell_cnt_t [2:0]      cls_cnt_q,
+    input km_cell_cnt_t [2:0]      ref_limit_q,
+    input logic         [2:0]      cls_full_q,
     input logic         [2:0][1:0] cls_dec,
     input logic                    job_vld_o,
     input logic                    job_rdy_i,
@@ -131,6 +133,11 @@ module km_buf_txq_chk
     a_cls_underflow :
     assert property (@(posedge clk) disable iff (!rst_n)
       cls_cnt_q[k] >= km_cell_cnt_t'(cls_dec[k]));
+    // the registered full flag, made from the next count, is the compare of the count it is
+    // used with
+    a_cls_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cls_full_q[k] == (cls_cnt_q[k] >= ref_limit_q[k]));
   end
   a_job :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,6 +180,8 @@ bind km_buf_txq km_buf_txq_chk u_chk (
     .done_src(done_i.src),
     .dfifo_push(dfifo_push),
     .cls_cnt_q(cls_cnt_q),
+    .ref_limit_q(ref_limit_q),
+    .cls_full_q(cls_full_q),
     .cls_dec(cls_dec),
     .job_vld_o(job_vld_o),
     .job_rdy_i(job_rdy_i),

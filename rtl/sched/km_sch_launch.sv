@@ -26,7 +26,9 @@ module km_sch_launch
   import km_sch_pkg::*;
 
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int CORE_NS = 2;  // the step shows one core cycle after the compare
+  // the Gray count changes two core cycles after the compare: the registered compare, then the
+  // Gray register
+  localparam int CORE_NS = 4;
   // /S/ on lane 4 leaves 4 byte times (3.2 ns at 10G) after its word's edge; the compare sees
   // time in 2 ns steps, so 3 ns is the nearest mean
   localparam int LANE4_NS = 3;
@@ -55,8 +57,10 @@ module km_sch_launch
   logic                                    sop_in_queue;
   logic                                    bring_forward;
   logic                                    head_early;
-  logic                                    due_plain;
-  logic                                    due_early;
+  // the head's compares of the last cycle, used while that head stays the head
+  logic                                    head_kept_q;
+  logic                                    due_plain_q;
+  logic                                    due_early_q;
   logic                                    due;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] bin_q;
   logic    [NUM_ADAPTER-1:0][LAUNCH_W-1:0] gray_q;
@@ -81,12 +85,24 @@ module km_sch_launch
       .head     (head)
   );
 
-  // frames leave in dispatch order, so only the oldest needs a compare; an entry brought
-  // forward is due LANE4_NS early, now + LANE4_NS >= t being now >= t - LANE4_NS
+  // Frames leave in dispatch order, so only the oldest needs a compare; an entry brought
+  // forward is due LANE4_NS early, now + LANE4_NS >= t being now >= t - LANE4_NS. The compares
+  // are registered, so the pop and the FIFO behind it start from flops. A head compared last
+  // cycle is still the head unless it was popped; a new head steps from its first compare on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_kept_q <= 1'b0;
+      due_plain_q <= 1'b0;
+      due_early_q <= 1'b0;
+    end else begin
+      head_kept_q <= not_empty && !due;
+      due_plain_q <= t_ge(now_i, head.t);
+      due_early_q <= t_ge_add(now_i, tcmp_t'(LANE4_NS), head.t);
+    end
+  end
+
   assign head_early = early_q[rptr_q];
-  assign due_plain = t_ge(now_i, head.t);
-  assign due_early = t_ge_add(now_i, tcmp_t'(LANE4_NS), head.t);
-  assign due = not_empty && (head_early ? due_early : due_plain);
+  assign due = head_kept_q && (head_early ? due_early_q : due_plain_q);
   assign room_o = !full;
   assign step_o = due;
   assign step_early_o = head_early;

@@ -201,7 +201,7 @@ module km_tt_sched_chk
   else $error("km_tt_sched: the MAC reports a held start the scheduler has not pushed");
 
   // ---------------------------------------------------------------- PCF launch and tc
-  localparam int CORE_NS = 2;  // the launch step shows one core cycle after its compare
+  localparam int CORE_NS = 4;  // the Gray change shows two core cycles after the launch compare
   localparam int TC_FRAC_W = 16;
   localparam int TC_BYTE = 30;  // frame byte of the most significant tc byte: header 14 + 16
   localparam int PTR_W = $clog2(HELD_N);
@@ -221,13 +221,14 @@ module km_tt_sched_chk
   ))
   else $error("km_tt_sched: PCF pushed after its launch event was due");
 
-  // Launch steps come in push order; a PCF's step comes in the first cycle its time is reached.
-  // A lane-4 /S/ brings it forward by up to 3 ns: the MAC may report the lane after the earlier
-  // time has passed.
+  // Launch steps come in push order; a PCF's step comes in the cycle after the first one its
+  // time is reached (the compare is registered). A lane-4 /S/ brings it forward by up to 3 ns:
+  // the MAC may report the lane after the earlier time has passed.
   localparam int LANE4_NS = 3;
   tcmp_t [HELD_N-1:0] step_t_q;
   logic  [HELD_N-1:0] step_pcf_q;
   tcmp_t              now_prev_q;
+  tcmp_t              now_prev2_q;
   tcmp_t              step_t;
   tcmp_t              step_t_lo;
 
@@ -236,11 +237,13 @@ module km_tt_sched_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_t_q   <= '0;
+      step_t_q <= '0;
       step_pcf_q <= '0;
       now_prev_q <= '0;
+      now_prev2_q <= '0;
     end else begin
-      now_prev_q <= now;
+      now_prev_q  <= now;
+      now_prev2_q <= now_prev_q;
       if (go_held) begin
         step_t_q[pushed_q[PTR_W-1:0]]   <= launch_t - tcmp_t'(launch_comp[held_rate]) -
                                            tcmp_t'(CORE_NS);
@@ -252,9 +255,9 @@ module km_tt_sched_chk
   a_pcf_step_time :
   assert property (@(posedge clk) disable iff (!rst_n)
     launch_step && step_pcf_q[launched_q[PTR_W-1:0]] |-> t_ge(
-      now, step_t_lo
+      now_prev_q, step_t_lo
   ) && !t_ge(
-      now_prev_q, step_t
+      now_prev2_q, step_t
   ))
   else $error("km_tt_sched: PCF launch step not at launch - launch_comp");
 
