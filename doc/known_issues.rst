@@ -182,6 +182,11 @@ Not covered by a project test
   frame of the new rate fits only after the old frame's projected line, its 12-byte IFG
   included, so in tb_pause_rate_back the next 100M frame starts at least 15.5 bytes after the
   old one whenever a 10G frame went in between, whatever the MAC did with the idle lanes.
+* The lower-frame wait after a commit to 10G (tb_rate_wait_lane): the bound counts the old line
+  from /T/ to the last IFG word's first lane and none of the old adapter's buffering, so an
+  extra wait shorter than the measured margins (92.9 ns from 1G, 737.7 ns from 100M, both at
+  FCS lane 0) passes. One port per old rate, bench only; 10G as the old rate, an old frame that
+  is not held and a stopped old PHY clock are in no test.
 * Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
   ``ref_limit``, random traffic across a commit: not in the buffer unit bench.
 * The STATS_OVF interrupt: no test overflows a statistics event FIFO.

@@ -2257,6 +2257,85 @@ mutants and elab, the flight configuration of the three new cases, XGMII as
 the old rate of a return, a reset at other offsets from the swap, and a disabled port whose
 stopped clock cuts a frame.
 
+Lower-frame wait after a rate change, by the old frame's FCS lane
+------------------------------------------------------------------
+
+After a commit to 10G, a lower frame waits for the old rate's words to leave the MAC (MAC
+unit, decision gate). tb_rate_wait_lane measures that wait at the pins, from the old frame's
+/T/ (TX_EN low) on GMII or MII to the /S/ of the BE frame behind it on XGMII, with the old
+frame's length swept over the eight lanes its FCS can start on. Check ``opt rate_wait_1g`` and
+``rate_wait_100m`` (``km_tb_line.c``): every trial within its bound, at least n trials from
+each rate and every lane among them, or the run fails; MEASURED is the worst margin per rate.
+Case from ``dv/tests/gen/gen_rate_wait.py``, make fragment ``dv/tb/rate_wait.mk``.
+
+The bound. A held frame at 1G or 100M starts on lane 0 (MAC unit, /S/ placement), so its
+destination is on lane s = 0; with L bytes destination through FCS the FCS starts on lane
+p = (s + L + 4) mod 8 and /T/ is on lane p + 4, in the next word from p = 4. /T/ and 11 idles
+make the IFG, so the last IFG word holds p idle lanes, or for p = 0 it is the full idle word
+that ends the IFG. The old adapter takes a word before it sends it (PHY unit, latency), so it
+has taken that last word by the time its first lane is due on the pins, 12 − p (p = 0: 4) byte
+times after /T/, at most two old word times from the /T/ word's start. Then the gate flag (two
+cycles old) and the decision add 3 core cycles, and the BE /S/ follows within the decision to
+/S/ on an idle 10G line (MAC unit, PAUSE and priority reaction), 77 ns:
+
+===  ========  ================================  =========  ==========
+p    /T/ lane  /T/ to the last IFG word          from 1G    from 100M
+===  ========  ================================  =========  ==========
+0    4         4 bytes (full idle word last)     115 ns     403 ns
+1    5         11 (3 + a full idle word)         171        963
+2    6         10                                163        883
+3    7         9                                 155        803
+4    0         8 (next word)                     147        723
+5    1         7                                 139        643
+6    2         6                                 131        563
+7    3         5                                 123        483
+===  ========  ================================  =========  ==========
+
+Bound = (12 − p) × byte time + 6 ns + 77 ns, from the specification's figures, not from a run.
+
+====================  ==========  ===========================================================
+test                  config      what
+====================  ==========  ===========================================================
+tb_rate_wait_lane     bench 100M  IC_DUR 30 us; commits swap both ports to 10G (bank 1, no
+                      (ch0), 1G   TT) and back one cycle later, 24 times. The old bank's TT
+                      (ch1) to    frame, RESERVE 2 us (ch0) / 600 ns (ch1) before the
+                      10G         boundary, of 64 to 87 / 305 to 328 bytes (one more a
+                                  trial: every p three times) ends 3.8 to 5.6 / 1.9 to 2.1 us
+                                  past it; a BE frame a port written behind it, held by the
+                                  armed boundary, is the port's first XGMII frame. With
+                                  ``pin_ifg`` and ``rate_starts 48`` (each such /S/ on lane 0)
+                                  and the scoreboard
+====================  ==========  ===========================================================
+
+Results on the current design (seed 133; runs of 69 and 96 s wall-clock, 69 and 74 s CPU, at
+a load of about 6): tb_rate_wait_lane passes. Wait from /T/ to the BE /S/ per FCS lane, three
+trials each, and the worst margin (bound − wait):
+
+===  ==================  ==========  ===================  ==========
+p    from 1G, wait       margin      from 100M, wait      margin
+===  ==================  ==========  ===================  ==========
+0    20.6 to 22.1 ns     92.9 ns     −338.3 to −334.7 ns  737.7 ns
+1    45.2 to 50.1        120.9       188.9 to 192.6       770.4
+2    36.3 to 42.6        120.4       108.2 to 113.8       769.2
+3    30.4 to 35.3        119.7       29.4 to 33.1         769.9
+4    21.4 to 26.4        120.6       −48.5 to −44.9       767.9
+5    14.0 to 18.9        120.1       −130.1 to −126.5     769.5
+6    5.0 to 6.5          124.5       −210.8 to −207.2     770.2
+7    −2.4 to 2.5         120.5       −291.5 to −286.0     769.0
+===  ==================  ==========  ===================  ==========
+
+MEASURED: ``rate_wait_margin_1g`` 92.9 ns, ``rate_wait_margin_100m`` 737.7 ns, both at p = 0.
+A negative wait is a 10G /S/ before the old frame has left its pins; the old adapter buffers
+up to 1,360 ns of 100M line (MAC unit, known limits), and tb_pause_rate_back shows the same
+overlap (45.1 to 338.9 ns). The bound counts none of that buffering, so the margins are about
+its size: an extra wait shorter than them passes (known issues). Both checks were shown to fire
+by hand: with 700 ns taken off the bound 5 of 5 1G trials failed, and a case of 5 trials had 3
+lanes a rate reported missing. With the change, tb_pause_rate_1g passes (88.1 ns, 86 s),
+tb_pause_rate_100m fails as before on ``PAUSE`` only (634.1 ns, 99 s), and tb_pause_rate_back
+(147 s) and tb_rate_reset (22 s) pass with the figures above. Not run: the rest of ``make
+test``, coverage, mutants and elab. Not covered: the flight configuration, an old frame that is
+not held (s other than 0), 10G as the old rate, and a stopped old PHY clock.
+
 Mutants
 -------
 

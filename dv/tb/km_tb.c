@@ -619,7 +619,7 @@ void km_tb_phy_tx_frame(int ch, int rate, double sof_sim, double sof_dut, int er
   f.len = len > 2048 ? 2048 : len;
   memcpy(f.b, tb.txbuf[ch][rate], (size_t)f.len);
   pcap_frame(ch, 0, sof_sim, &f);
-  tb_line_pin_end(ch, rate);
+  tb_line_pin_end(ch, rate, sof_sim, &f);
   tb.quiet.tx_on[ch][rate] = 0;
   tb.quiet.idle_since = tb.now_dut;
   if (tb_phy_tx_frame(ch, rate, sof_dut, &f)) return;  // cut by a dead clock: judged there

@@ -387,7 +387,7 @@ void tb_line_sim_sof(int ch, double sof_sim);  /* every frame at the transmit pi
 int tb_line_opt(const char *name, uint64_t v);  /* 1: a line-check option */
 /* DPI: a start of frame at the transmit pins with the IFG before it (km_tb_line.c) */
 void km_tb_phy_tx_gap(int ch, int rate, int symbols, int lane, double sof_sim);
-void tb_line_pin_end(int ch, int rate);  /* a frame ended at the transmit pins */
+void tb_line_pin_end(int ch, int rate, double sof_sim, const kmm_frame_t *f);  /* at the pins */
 void tb_line_reset(void);           /* a block reset begins */
 uint32_t tb_disp_write(const kmm_cfg_t *b, int ch, uint32_t crc,
                        uint32_t (*crc_word)(uint32_t, uint32_t));

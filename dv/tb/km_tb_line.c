@@ -117,6 +117,175 @@ static struct {
 
 static const char *const pin_name[KMM_NUM_RATE] = {"10g", "1g", "100m"};
 
+/* opt rate_wait_1g <n>, opt rate_wait_100m <n>: the wait of a lower frame behind the old rate
+ * after a port-rate change to 10G (units/mac.rst, decision gate), at least n trials from that
+ * rate and every FCS lane p among them. A trial: a TT frame on the GMII or MII line across the
+ * commit boundary, and the channel's next frame, the first on XGMII, BE. Wait: the old frame's
+ * /T/ (TX_EN low) to the BE /S/, both at the pins. A held frame at 1G or 100M starts on lane 0,
+ * so its destination is on lane s = 0 and, with L bytes destination through FCS, its FCS starts
+ * on lane p = (s + L + 4) mod 8; /T/ is on lane p + 4 (next word from p = 4) and the last IFG
+ * word holds p idle lanes (p = 0: the full idle word that ends the IFG). Its first lane is due
+ * on the pins 12 - p (p = 0: 4) byte times after /T/, and the adapter takes a word before it
+ * sends it. Bound: that time + 3 core cycles (gate flag two cycles old, decision) + decision to
+ * /S/ on an idle line at 10G (77 ns, units/mac.rst, PAUSE and priority reaction). */
+#define TB_WAIT_LANES 8
+#define TB_WAIT_GATE_NS (3 * 2.0)
+#define TB_WAIT_IDLE_10G_NS 77.0
+
+typedef struct {
+  uint64_t n;
+  double wait_min, wait_max, margin_min;
+} tb_wait_lane_t;
+
+typedef struct {
+  double sof_sim, sof_dut;
+  int rate, len, vl;  /* len -1 until the frame has ended */
+} tb_wait_old_t;
+
+typedef struct {
+  int open, be;  /* be -1 until the XGMII frame has ended */
+  tb_wait_old_t old;
+  double sof_sim;
+  uint64_t boundary;
+  int boundary_valid;
+} tb_wait_trial_t;
+
+static struct {
+  uint64_t need[KMM_NUM_RATE];
+  tb_wait_old_t last_old[KMM_MAX_CH];  /* the last frame started on a GMII or MII line */
+  tb_wait_trial_t trial[KMM_MAX_CH];
+  tb_wait_lane_t lane[KMM_NUM_RATE][TB_WAIT_LANES];
+  uint64_t trials[KMM_NUM_RATE];
+} rwait;
+
+static int wait_on(void) { return rwait.need[KMM_RATE_1G] || rwait.need[KMM_RATE_100M]; }
+
+static int vl_frame(const kmm_frame_t *f) {
+  return (uint32_t)(kmm_dest(f) >> 16) == tb.es.cfg.ct_marker;
+}
+
+static int be_frame(const kmm_frame_t *f) {
+  return !vl_frame(f) && kmm_dest(f) != 0x0180C2000001ull;  // not PAUSE either
+}
+
+static int same_edge(double a, double b) { return fabs(a - b) < 0.01; }
+
+/* last IFG word's first lane after /T/, byte times, for the FCS on lane p */
+static int wait_gap_bytes(int p) { return KMM_IFG - (p ? p : TB_WAIT_LANES); }
+
+static void wait_judge(int ch) {
+  static const char *const rname[KMM_NUM_RATE] = {"10G", "1G", "100M"};
+  tb_wait_trial_t *t = &rwait.trial[ch];
+  const tb_wait_old_t *o = &t->old;
+  t->open = 0;
+  double byte_ns = (double)kmm_byte_time_ps(o->rate) / 1000.0;
+  double end_sim = o->sof_sim + (KMM_PREAMBLE + o->len) * byte_ns;  // /T/, TX_EN low
+  double end_dut = o->sof_dut + (KMM_PREAMBLE + o->len) * byte_ns;
+  if (!o->vl || !t->be || !t->boundary_valid || o->sof_dut >= (double)t->boundary ||
+      end_dut <= (double)t->boundary) {
+    tb_error("rate wait: ch%d first XGMII frame (simulation %.1f ns) after the %s frame from "
+             "%.1f ns is not a BE frame behind a TT frame across the commit boundary: the "
+             "stimulus misses its case", ch, t->sof_sim, rname[o->rate], o->sof_sim);
+    return;
+  }
+  int dest_lane = 0;  // held at 1G and 100M: /S/ on lane 0, then preamble and SFD, 8 lanes
+  int p = (dest_lane + o->len + 4) % TB_WAIT_LANES;
+  double bound = wait_gap_bytes(p) * byte_ns + TB_WAIT_GATE_NS + TB_WAIT_IDLE_10G_NS;
+  double waited = t->sof_sim - end_sim;
+  tb_wait_lane_t *l = &rwait.lane[o->rate][p];
+  if (!l->n++ || waited < l->wait_min) l->wait_min = waited;
+  if (l->n == 1 || waited > l->wait_max) l->wait_max = waited;
+  if (l->n == 1 || bound - waited < l->margin_min) l->margin_min = bound - waited;
+  rwait.trials[o->rate]++;
+  printf("tb: ch%d %s to 10G: old TT frame of %d bytes (FCS lane %d, /T/ lane %d), BE /S/ "
+         "%.1f ns after its /T/ at the pins, bound %.1f ns\n", ch, rname[o->rate], o->len, p,
+         (p + 4) % TB_WAIT_LANES, waited, bound);
+  if (waited > bound)
+    tb_error("rate wait: ch%d BE /S/ on XGMII %.1f ns after the %s frame's /T/ at the pins "
+             "(%d bytes, FCS lane %d), bound %.1f ns", ch, waited, rname[o->rate], o->len, p,
+             bound);
+}
+
+/* a start of frame at the pins; last: the channel's previous start's rate, -1 none */
+static void wait_start(int ch, int rate, int last, double sof_sim) {
+  if (!wait_on()) return;
+  if (rate != KMM_RATE_10G) {
+    tb_wait_old_t *o = &rwait.last_old[ch];
+    o->sof_sim = sof_sim;
+    o->sof_dut = sof_sim + tb.now_dut - tb.now_sim;
+    o->rate = rate;
+    o->len = -1;
+    o->vl = 0;
+    return;
+  }
+  if (last < 0 || last == rate) return;
+  if (rwait.trial[ch].open)
+    tb_error("rate wait: ch%d trial from %.1f ns (simulation) never completed", ch,
+             rwait.trial[ch].sof_sim);
+  kmm_es_commit_apply(&tb.es, (uint64_t)tb.now_dut);  // the boundary just crossed
+  rwait.trial[ch].open = 1;
+  rwait.trial[ch].be = -1;
+  rwait.trial[ch].old = rwait.last_old[ch];
+  rwait.trial[ch].sof_sim = sof_sim;
+  rwait.trial[ch].boundary = tb.es.switch_t;
+  rwait.trial[ch].boundary_valid = tb.es.old_valid;
+}
+
+/* a frame ended at the pins */
+static void wait_end(int ch, int rate, double sof_sim, const kmm_frame_t *f) {
+  if (!wait_on()) return;
+  tb_wait_trial_t *t = &rwait.trial[ch];
+  if (rate != KMM_RATE_10G) {
+    tb_wait_old_t *o = &rwait.last_old[ch];
+    if (!same_edge(o->sof_sim, sof_sim)) return;
+    o->len = f->len;
+    o->vl = vl_frame(f);
+    if (t->open && same_edge(t->old.sof_sim, sof_sim)) t->old = *o;
+  } else if (t->open && same_edge(t->sof_sim, sof_sim)) {
+    t->be = be_frame(f);
+  }
+  if (t->open && t->be >= 0 && t->old.len >= 0) wait_judge(ch);
+}
+
+static void wait_final(void) {
+  static const char *const rname[KMM_NUM_RATE] = {"10g", "1g", "100m"};
+  for (int ch = 0; ch < tb.cfg.num_ch; ch++)
+    if (rwait.trial[ch].open)
+      tb_error("rate wait: ch%d trial from %.1f ns (simulation) never completed", ch,
+               rwait.trial[ch].sof_sim);
+  for (int r = KMM_RATE_1G; r < KMM_NUM_RATE; r++) {
+    if (!rwait.need[r]) continue;
+    double worst = 0.0, lo = 0.0, hi = 0.0;
+    int seen = 0, worst_p = -1;
+    for (int p = 0; p < TB_WAIT_LANES; p++) {
+      const tb_wait_lane_t *l = &rwait.lane[r][p];
+      if (!l->n) {
+        tb_error("rate wait: no trial from %s with the FCS on lane %d: the sweep misses it",
+                 rname[r], p);
+        continue;
+      }
+      printf("tb: rate wait from %s, FCS lane %d: %llu trials, wait %.1f to %.1f ns, bound "
+             "%.1f ns, margin %.1f ns\n", rname[r], p, (unsigned long long)l->n, l->wait_min,
+             l->wait_max, wait_gap_bytes(p) * (double)kmm_byte_time_ps(r) / 1000.0 +
+             TB_WAIT_GATE_NS + TB_WAIT_IDLE_10G_NS, l->margin_min);
+      if (!seen || l->margin_min < worst) {
+        worst = l->margin_min;
+        worst_p = p;
+      }
+      if (!seen || l->wait_min < lo) lo = l->wait_min;
+      if (!seen || l->wait_max > hi) hi = l->wait_max;
+      seen++;
+    }
+    printf("MEASURED run_%s rate_wait_margin_%s = %.1f ns (target at least 0) worst bound less "
+           "wait, at FCS lane %d, over %llu trials, %d of 8 lanes; old /T/ to BE /S/ %.1f to "
+           "%.1f ns\n", tb.test, rname[r], worst, worst_p, (unsigned long long)rwait.trials[r],
+           seen, lo, hi);
+    if (rwait.trials[r] < rwait.need[r])
+      tb_error("rate wait: %llu trials from %s, fewer than %llu",
+               (unsigned long long)rwait.trials[r], rname[r], (unsigned long long)rwait.need[r]);
+  }
+}
+
 /* from the line monitors: a start of frame with the IFG before it in PHY symbols (MII nibbles,
  * otherwise bytes), -1 when the line had no frame since reset */
 void km_tb_phy_tx_gap(int ch, int rate, int symbols, int lane, double sof_sim) {
@@ -129,6 +298,7 @@ void km_tb_phy_tx_gap(int ch, int rate, int symbols, int lane, double sof_sim) {
   double other = pin.first_other[ch][rate];
   int last = pin.last_rate[ch] - 1;
   pin.last_rate[ch] = rate + 1;
+  wait_start(ch, rate, last, sof_sim);
   for (int r = 0; r < KMM_NUM_RATE; r++)
     if (r != rate && !pin.has_other[ch][r]) {
       pin.has_other[ch][r] = 1;
@@ -179,8 +349,10 @@ void km_tb_phy_tx_gap(int ch, int rate, int symbols, int lane, double sof_sim) {
 }
 
 /* a frame ended at the transmit pins */
-void tb_line_pin_end(int ch, int rate) {
-  if (ch >= 0 && ch < KMM_MAX_CH) pin.on[ch][rate] = 0;
+void tb_line_pin_end(int ch, int rate, double sof_sim, const kmm_frame_t *f) {
+  if (ch < 0 || ch >= KMM_MAX_CH) return;
+  pin.on[ch][rate] = 0;
+  wait_end(ch, rate, sof_sim, f);
 }
 
 /* a block reset begins: the lines start afresh */
@@ -201,6 +373,7 @@ void tb_line_reset(void) {
   memset(pin.on, 0, sizeof(pin.on));
   memset(pin.has_other, 0, sizeof(pin.has_other));
   memset(pin.last_rate, 0, sizeof(pin.last_rate));
+  memset(rwait.trial, 0, sizeof(rwait.trial));
   for (int ch = 0; ch < KMM_MAX_CH; ch++)
     for (int r = 0; r < KMM_NUM_RATE; r++) pin.line[ch][r].deficit = 0;
 }
@@ -210,6 +383,8 @@ int tb_line_opt(const char *name, uint64_t v) {
   else if (!strcmp(name, "rate_back")) pin.back_need = v;
   else if (!strcmp(name, "rate_starts")) pin.starts_need = v;
   else if (!strcmp(name, "reset_old_rate")) pin.reset_mask = (int)v;
+  else if (!strcmp(name, "rate_wait_1g")) rwait.need[KMM_RATE_1G] = v;
+  else if (!strcmp(name, "rate_wait_100m")) rwait.need[KMM_RATE_100M] = v;
   else if (!strcmp(name, "measure_min")) measure_min = v;
   else if (!strcmp(name, "offer_min")) offer_min = v;
   else if (!strcmp(name, "ifg_check")) {
@@ -384,6 +559,7 @@ void tb_line_final(void) {
                (unsigned long long)ifg.need);
   }
   if (pin.need) pin_final();
+  if (wait_on()) wait_final();
   for (int ch = 0; ch < tb.cfg.num_ch; ch++)
     if (crossed[ch] || tb.es.pc[ch][KMM_PC_TT_LATE] || tb.es.pc[ch][KMM_PC_SHUFFLE_LATE] ||
         tb.es.late_slack[ch][0] || tb.es.late_slack[ch][1])
