@@ -152,6 +152,18 @@ module km_sch_launch
   // order, so the last one pushed is the last to leave.
   logic  hold_q;
   tcmp_t release_t_q;
+  tcmp_t release_t_pick;
+
+  // The push rate comes late (bank select), so the spread is added for every rate and the sum
+  // picked after the carry chain. AND-OR, not a mux: synthesis folds a mux of sums with a
+  // shared operand back into one adder.
+  always_comb begin
+    release_t_pick = '0;
+    for (int r = 0; r < NUM_RATE; r++) begin
+      release_t_pick = release_t_pick | ((push_t_i + tcmp_t'(LAUNCH_SPREAD_NS[r])) &
+                                         {TCMP_W{push_rate_i == km_rate_e'(r)}});
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,7 +171,7 @@ module km_sch_launch
       release_t_q <= '0;
     end else if (push_i) begin
       hold_q      <= 1'b1;
-      release_t_q <= push_t_i + tcmp_t'(LAUNCH_SPREAD_NS[push_rate_i]);
+      release_t_q <= release_t_pick;
     end else if (hold_q && t_ge(now_i, release_t_q)) begin
       hold_q <= 1'b0;
     end

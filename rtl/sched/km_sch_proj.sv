@@ -76,6 +76,18 @@ module km_sch_proj
   // Line time of a minimum frame: 8 + 60 + 4 + 12 bytes, rounded up as km_sch_dur does.
   localparam logic [NUM_RATE-1:0][LAT_W-1:0] MIN_DUR_NS = {LAT_W'(6720), LAT_W'(672), LAT_W'(68)};
 
+  // The port rate comes late (bank select, fanned out to every channel), so a per-rate constant
+  // is added for every rate and the sum picked after the carry chains. AND-OR, not a mux:
+  // synthesis folds a mux of sums with a shared operand back into one adder.
+  function automatic tcmp_t rate_pick(tcmp_t [NUM_RATE-1:0] sum, km_rate_e rate);
+    tcmp_t picked;
+    picked = '0;
+    for (int r = 0; r < NUM_RATE; r++) begin
+      picked = picked | (sum[r] & {TCMP_W{rate == km_rate_e'(r)}});
+    end
+    return picked;
+  endfunction
+
   // ---------------------------------------------------------------- guards
   // Earliest free-by time per guard kind (any: earliest dispatch) over the held list, the
   // pending pop and the walk's entry, as two registered minimum steps.
@@ -117,9 +129,9 @@ module km_sch_proj
   logic   [PCF_CNT_W-1:0] nres_q;
   logic   [PCF_CNT_W-1:0] npre_q;
   logic   [PCF_CNT_W-1:0] nall_q;
-  tcmp_t                  span_res;
-  tcmp_t                  span_pre;
-  tcmp_t                  span_all;
+  tcmp_t                  res_adj_t;  // the guards brought forward, at the port rate
+  tcmp_t                  pre_adj_t;
+  tcmp_t                  all_adj_t;
   guard_t                 gres_adj_q;
   guard_t                 gpre_adj_q;
   guard_t                 gall_adj_q;
@@ -168,15 +180,25 @@ module km_sch_proj
       nres_q     <= pcf_before(gres_q.t, held_pcf_vld_i, held_pcf_t_i);
       npre_q     <= pcf_before(gpre_q.t, held_pcf_vld_i, held_pcf_t_i);
       nall_q     <= pcf_before(gall_q.t, held_pcf_vld_i, held_pcf_t_i);
-      gres_adj_q <= '{gres_d_q.vld, gres_d_q.t - span_res};
-      gpre_adj_q <= '{gpre_d_q.vld, gpre_d_q.t - span_pre};
-      gall_adj_q <= '{gall_d_q.vld, gall_d_q.t - span_all};
+      gres_adj_q <= '{gres_d_q.vld, res_adj_t};
+      gpre_adj_q <= '{gpre_d_q.vld, pre_adj_t};
+      gall_adj_q <= '{gall_d_q.vld, all_adj_t};
     end
   end
 
-  assign span_res    = tcmp_t'(PCF_SPAN_NS[nres_q][rate_i]);
-  assign span_pre    = tcmp_t'(PCF_SPAN_NS[npre_q][rate_i]);
-  assign span_all    = tcmp_t'(PCF_SPAN_NS[nall_q][rate_i]);
+  tcmp_t [NUM_RATE-1:0] res_adj_rate;
+  tcmp_t [NUM_RATE-1:0] pre_adj_rate;
+  tcmp_t [NUM_RATE-1:0] all_adj_rate;
+
+  for (genvar r = 0; r < NUM_RATE; r++) begin : g_adj_rate
+    assign res_adj_rate[r] = gres_d_q.t - tcmp_t'(PCF_SPAN_NS[nres_q][r]);
+    assign pre_adj_rate[r] = gpre_d_q.t - tcmp_t'(PCF_SPAN_NS[npre_q][r]);
+    assign all_adj_rate[r] = gall_d_q.t - tcmp_t'(PCF_SPAN_NS[nall_q][r]);
+  end
+
+  assign res_adj_t   = rate_pick(res_adj_rate, rate_i);
+  assign pre_adj_t   = rate_pick(pre_adj_rate, rate_i);
+  assign all_adj_t   = rate_pick(all_adj_rate, rate_i);
 
   // adjusted guards for the preemption trigger and the checker, one cycle after the fits
   assign guard_res_o = gres_adj_q;
@@ -201,6 +223,12 @@ module km_sch_proj
   tcmp_t             held_end_sel;
 
   assign held_end_sel = held_pcf_i ? pcf_end_q : held_end_q;
+
+  tcmp_t [NUM_RATE-1:0] line_free_pad_rate;
+
+  for (genvar r = 0; r < NUM_RATE; r++) begin : g_line_free_pad
+    assign line_free_pad_rate[r] = line_free_q + tcmp_t'(LANE_PAD_NS[r]);
+  end
 
   assign fill_w = LAT_W'(fill_i);
 
@@ -248,7 +276,7 @@ module km_sch_proj
       end else if (t_ge(now_i, line_free_q)) begin
         line_free_vld_q <= 1'b0;
       end
-      line_free_pad_q <= line_free_q + tcmp_t'(LANE_PAD_NS[rate_i]);
+      line_free_pad_q <= rate_pick(line_free_pad_rate, rate_i);
       line_free_pad_vld_q <= line_free_vld_q;
     end
   end
@@ -287,7 +315,7 @@ module km_sch_proj
   tcmp_t     [NUM_LOWER-1:0]             cut_end_q;
   logic                                  pre_first;  // PREEMPT guard at or before RESERVE
 
-  assign pre_first = t_ge(gres_d_q.t - span_res, gpre_d_q.t - span_pre);
+  assign pre_first = t_ge(res_adj_t, pre_adj_t);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,12 +341,12 @@ module km_sch_proj
         dur_pad_q[c] <= dur[c] + DUR_W'(LANE_PAD_NS[rate_i]);
         end_pad_q[c] <= proj_start_q + tcmp_t'(dur_pad_q[c]);
         if (restart_i[c]) begin
-          fit_q[c] <= !gall_d_q.vld || t_ge(gall_d_q.t - span_all, end_pad_q[c]);
+          fit_q[c] <= !gall_d_q.vld || t_ge(all_adj_t, end_pad_q[c]);
         end else begin
           // a frame cut in time for a PREEMPT free-by time at or before the RESERVE one has
           // left the line by then: a PREEMPT cuts, it does not reserve [T8]
           fit_q[c] <= !gres_d_q.vld || t_ge(
-              gres_d_q.t - span_res, end_pad_q[c]
+              res_adj_t, end_pad_q[c]
           ) || (pre_cut_ok[c] && pre_first);
         end
         // while a commit is armed nothing lower may run past the boundary (rate change)
@@ -355,13 +383,13 @@ module km_sch_proj
                          (ABORT_TAIL_NS[rate_i] +
                           LAT_W'(ABORT_EARLY_NS + STREAM_LAT_NS + CUT_START_NS));
         cut_end_q[c] <= proj_start_q + tcmp_t'(cut_lead_q[c]);
-        pre_fit_q[c] <= !gpre_d_q.vld || t_ge(gpre_d_q.t - span_pre, end_pad_q[c]) || pre_cut_ok[c];
+        pre_fit_q[c] <= !gpre_d_q.vld || t_ge(pre_adj_t, end_pad_q[c]) || pre_cut_ok[c];
       end
     end
   end
 
   for (genvar c = 0; c < NUM_LOWER; c++) begin : g_cut_ok
-    assign pre_cut_ok[c] = gpre_d_q.vld && t_ge(gpre_d_q.t - span_pre, cut_end_q[c]);
+    assign pre_cut_ok[c] = gpre_d_q.vld && t_ge(pre_adj_t, cut_end_q[c]);
   end
 
   assign preempt_fit_o = pre_fit_q;
@@ -376,6 +404,14 @@ module km_sch_proj
   // It starts at max(projected start, dispatch) and sets line_free from there. It is due when
   // proj_start + margin reaches its dispatch; a guarded one may also go once not even a minimum
   // frame fits before it, since the line is closed to lower frames from then on.
+  tcmp_t [NUM_RATE-1:0] line_due_rate;
+  tcmp_t [NUM_RATE-1:0] min_end_rate;
+
+  for (genvar r = 0; r < NUM_RATE; r++) begin : g_held_rate
+    assign line_due_rate[r] = proj_start_q + tcmp_t'(HELD_MARGIN_NS[r]);
+    assign min_end_rate[r]  = proj_start_q + tcmp_t'(MIN_DUR_NS[r]);
+  end
+
   tcmp_t h_start_q;
   logic  h_blk_q;
   tcmp_t line_due_q;
@@ -397,8 +433,8 @@ module km_sch_proj
       held_end_q <= h_start_q + tcmp_t'(dur[NUM_LOWER]);
       // an earlier or equal TT entry not yet held must go first [T4]
       h_blk_q <= (ent_vld_i && t_ge(held_t_i, ent_t_i)) || (pend_vld_i && t_ge(held_t_i, pend_t_i));
-      line_due_q <= proj_start_q + tcmp_t'(HELD_MARGIN_NS[held_rate_i]);
-      min_end_q <= proj_start_q + tcmp_t'(MIN_DUR_NS[rate_i]);
+      line_due_q <= rate_pick(line_due_rate, held_rate_i);
+      min_end_q <= rate_pick(min_end_rate, rate_i);
       h_due_q <= held_vld_i && t_ge(line_due_q, held_t_i);
       h_nofit_q <= held_vld_i && !t_ge(held_t_i, min_end_q);
     end
