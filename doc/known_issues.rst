@@ -19,12 +19,11 @@ Not built or not run
 * ``make COVERAGE=1 test`` runs take 1.6-1.9 times the CPU time of plain runs (tb_be_loop 4.6 /
   7.4 s, tb_commit_move_lead 14.9 / 29.0 s, unit_tt_sched 13.1 / 23.1 s, plain / coverage); the
   CI command builds the tests with coverage, which adds to the 2-core time (below).
-* ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out clean under
-  the port minimum delays and the sign-off gates: km_buf_dist, km_sync_log, km_sch_cmt,
-  km_rx_mac, km_time_base, km_tx_mac (before its GAP chunk, a few gates in the framer's idle
-  state; not re-run). Laid out clean only under the earlier constraints (one
-  port delay for minimum and maximum) and older RTL, not yet re-run: km_phy_if, km_rc_shaper
-  (the first with macros).
+* ``make pnr`` runs one bench unit at a time (README, Place and route). Laid out under the
+  port minimum delays and the sign-off gates, every gate passed: km_buf_dist, km_sync_log,
+  km_sch_cmt and km_time_base on the RTL of 4b6a33e; km_phy_if, km_rc_shaper (the first with
+  macros), km_rx_mac and km_tx_mac laid out again on the RTL of 457b9d1, km_tx_mac with its GAP
+  chunk (the four units' files are the same on main at 9e6fd2c).
   Not run, for lack of machine time (layouts of 6-140 min each at a load of 15-40,
   one at a time): km_redundancy, km_stats, km_ingress, the other parts of km_sync_engine,
   km_tt_sched and km_buf_mgr, and km_host_if, which was stopped twice for memory (once in
@@ -180,9 +179,10 @@ Not covered by a project test
   old one whenever a 10G frame went in between, whatever the MAC did with the idle lanes.
 * The lower-frame wait after a commit to 10G (tb_rate_wait_lane): the bound counts the old line
   from /T/ to the last IFG word's first lane and none of the old adapter's buffering, so an
-  extra wait shorter than the measured margins (92.9 ns from 1G, 737.7 ns from 100M, both at
-  FCS lane 0) passes. One port per old rate, bench only; 10G as the old rate, an old frame that
-  is not held and a stopped old PHY clock are in no test.
+  extra wait shorter than the measured margins (87.7 ns from 1G at FCS lane 3, 735.9 ns from
+  100M at FCS lane 4) passes. One port per old rate, bench only; 10G as the old rate, an old
+  frame that is not held and a lower frame waiting behind a stopped old PHY clock are in no
+  test.
 * Copies of a TT frame added at a commit into a full ring, onto a disabled channel or over
   ``ref_limit``, random traffic across a commit: not in the buffer unit bench.
 * The STATS_OVF interrupt: no test overflows a statistics event FIFO.
@@ -202,13 +202,14 @@ Not covered by a project test
   at the active rate: shown by hand with tb_tx_rate's case at its former LEAD of 125 us, not in
   the suite.
 
-* The GAP chunk after a port-rate change (``units/mac.rst``): no directed test. The two-word
-  wait (/T/ on lane 5 to 7) occurs in tb_pause_rate_1g and the one-word wait in
-  tb_pause_rate_100m (cover points ``c_gap_wait_two``, ``c_gap_wait``), but no test measures the
-  wait against its 12.8 / 128 / 1,280 ns, checks the IFG at the old adapter's pins after a swap,
-  swaps with the old clock stopped and the GAP word waiting, resets the block with it waiting,
-  frames a 10G held frame just before a swap with another behind it (the 16- to 19-byte gap), or
-  swaps back to the old rate while an old-rate frame still drains.
+* The GAP chunk after a port-rate change (``units/mac.rst``): the wait is measured at the pins
+  from 1G and 100M only (tb_rate_wait_lane); from 10G (12.8 ns) no test measures it. No test
+  shows the old clock stopping while the GAP word waits (the wait until the gate goes DEAD, and
+  the drop; tb_rate_disabled stops both clocks on an idle line), a reset that meets the GAP word
+  still in the MAC (tb_rate_reset resets 300 ns after the swap, ch0's old frame in its last
+  bytes on the pins, ch1's still streaming, and does not check where that word is), or a 10G
+  held frame framed just before a swap with another held frame behind it (the 16- to 19-byte
+  gap).
 
 * The lane-4 launch of held frames at 10G (``units/sched.rst``, launch): unit_tt_sched draws the
   lane at random rather than from a deficit idle count, so the MAC's own choice is run only at

@@ -133,7 +133,7 @@ tb_rx_vl           bench 10G    TT/RC from peers on both channels: first-valid-w
                                 PCF of another domain, /S/ on lane 4
 tb_tx_tt_10g       bench 10G    free-running role, reservation mode: 32 TT VLs 80 ns apart on
                                 both channels, 10,240 TT frames under 4 RC VLs of 1,518-byte
-                                frames at BAG and 1,514-byte and random BE, 97.8 % offered;
+                                frames at BAG and 1,514-byte and random BE, 98.3 % offered;
                                 MEASURED start-of-frame error (target 16 ns), at least 10,000
                                 frames required
 tb_tx_tt_1g        bench 1G     as above, 32 TT VLs 720 ns apart in a 40 us cycle, 2 RC VLs,
@@ -381,9 +381,9 @@ tb_tx_rate     bench 10G   ch1 1G, 100M, 10G, 1G, 100M at four commits       T7,
                            (500 us); the model follows the BE queues
 =============  ==========  ================================================  ==============
 
-Run time on an unloaded 8-core machine, build shared: tb_rc_jitter 62 s, tb_rc_prio 43 s,
-tb_tx_pause 26 s, tb_tx_modes 64 s, tb_tx_hol 40 s, tb_tx_rate 66 s, tb_tx_tt_1g 140 s (6.3 ms
-of simulated time for 10,016 frames).
+Run time of an earlier run on an unloaded 8-core machine, build shared: tb_rc_jitter 62 s,
+tb_rc_prio 43 s, tb_tx_pause 26 s, tb_tx_modes 64 s, tb_tx_hol 40 s, tb_tx_rate 66 s,
+tb_tx_tt_1g 140 s (6.3 ms of simulated time for 10,016 frames).
 
 TT, RC and BE on two channels at each rate are tb_tx_tt_10g, tb_tx_tt_1g and tb_tx_tt_100m. Line
 projection with a full PHY FIFO [T2] has no probe of its own: back-to-back BE under reservation
@@ -493,7 +493,7 @@ After: tb_tx_resv_hole, tb_tx_resv_mix_10g, _1g, _100m, tb_tx_late, tb_tx_late_c
 tb_tx_bag_commit, tb_tx_lead_100m, tb_tx_lead_short, tb_tx_lead_edge and tb_tx_lead_commit
 pass. tb_tx_late_cut's 32 phases show no PREEMPT frame late: an abort that comes after the FCS
 was not produced. tb_tx_tt_1g passes: 4.5 ns over 10,240 TT frames, 97.9 % of the line offered,
-84.3 % busy; tb_tx_tt_10g passes: 3.3 ns over 10,240 frames, 97.8 % offered, 94.7 % busy
+84.3 % busy; tb_tx_tt_10g passed then: 3.3 ns over 10,240 frames, 97.8 % offered, 94.7 % busy
 (before the scheduler stopped restarting its settle count on guard changes that move a guard
 later, the entry after a run of empty slots left 67 and 73 ns late).
 tb_tx_free_by_check passes (code 15, ch0, entry 2, then the same tables accepted). tb_tx_ifg_dic
@@ -548,11 +548,15 @@ projection, can lie a cycle past a guard the frame fitted. With the cut for a RE
 limited to frames that crossed a PREEMPT guard, tb_commit and tb_commit_b pass (no frame
 aborted).
 
-Run times on the shared machine (about 15 us of simulated time a second): tb_tx_resv_hole 39 s,
-mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before shortening to 16 cycles),
-tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s, tb_tx_lead_100m 220 s,
-tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18), tb_tx_tt_1g 450 s: about 40
-CPU-minutes together, 20 minutes of the CI run on 2 cores.
+On main at 9e6fd2c tb_tx_tt_10g passes: 4.1 ns over 10,240 TT frames (p99 4.1 ns, target 16 ns),
+98.3 % of the line offered on each channel, 94.6 % busy from the first to the last TT frame
+(3,200 us).
+
+Run times of earlier runs on the shared machine (about 15 us of simulated time a second):
+tb_tx_resv_hole 39 s, mix_10g 110 s, mix_1g 200 s, mix_100m 410 s, tb_tx_late 275 s (before
+shortening to 16 cycles), tb_tx_late_cut 155 s, tb_tx_ifg_dic 66 s, tb_tx_bag_commit 120 s,
+tb_tx_lead_100m 220 s, tb_tx_lead_short 43 s, tb_tx_tt_10g 314 s (510 s at load 18),
+tb_tx_tt_1g 450 s: about 40 CPU-minutes together, 20 minutes of the CI run on 2 cores.
 
 Aborted frames and the frame behind them
 ----------------------------------------
@@ -658,12 +662,13 @@ X, the scoreboard's queue order, SN integrity, TT times, counters), and per cut 
   is valid, stable and fits: every term of the lower decision but the hold, read from km_tt_sched
   by hierarchical reference; E, d and the head from km_top's nets.
 
-Results: tb_preempt_window_1g passes, 185 of 194 cuts reach the window, at least 17 a sweep (ch0
-19 in each queue; ch1 RC0 19, RC1 18, RC2 18, RC3 17, BE 18), the decision due at E + 1 each
-time; windows 2 to 120 ns long, the done 174 to 178 ns after the abort; SN order over 336 RC
-frames, TT start error at most 4.5 ns over 210 frames; 117 s of CPU, 3.3 ms simulated.
-tb_preempt_window_10g passes: 250 cuts, none with the done after the stream end (done 16 to 28
-ns after the abort); 28 s of CPU. tb_preempt_order passes unchanged (137 s).
+Results on main at 9e6fd2c: tb_preempt_window_1g passes, 185 of 194 cuts reach the window, at
+least 17 a sweep (the case requires 8). The first run, with the same count, gave ch0 19 in each
+queue and ch1 RC0 19, RC1 18, RC2 18, RC3 17, BE 18, the decision due at E + 1 each time;
+windows 2 to 120 ns long, the done 174 to 178 ns after the abort; SN order over 336 RC frames,
+TT start error at most 4.5 ns over 210 frames; 117 s of CPU, 3.3 ms simulated. In that run
+tb_preempt_window_10g passed: 250 cuts, none with the done after the stream end (done 16 to
+28 ns after the abort); 28 s of CPU; and tb_preempt_order passed unchanged (137 s).
 
 With ``lower_hold_o`` of km_sch_preempt tied to 0 on a copy, tb_preempt_window_1g fails at
 81.7 us on ``a_requeued_first``; with that assertion also removed there, on the testbench's own
@@ -1192,21 +1197,22 @@ Sensitivity, on a scratch copy of the model: with the BE pool and sum limits rai
 and 242 to 642 cells), tb_be_loop fails on its one refused frame (166,383 ns), which the real
 limits leave undecided (40..144 of 96 pool cells possibly held).
 
-Runs (seeds of the make fragments, bench and flight builds of this branch): all 90 top-level
-tests and model_selftest, plus unit_crc32 for ``vtest.sh`` without pcaps. 88 pass; tb_tx_ifg_dic,
-tb_tx_bag_commit and tb_tx_resv_mix_10g fail as listed (``known_failures.txt``, the last at a new
-time). tb_commit_b and tb_commit_load_flight, listed before, pass with the new load frames
-(known issues, weaknesses). Figures: PAUSE holds 204.22 / 153.67 / 54.21 us with no BE start
-past the frame-in-progress slack, 2 pushes at the limit left either way (tb_tx_pause); no
-priority inversion at 1,038 ns (tb_rc_prio); 10,240 TT frames measured at 3.3 ns (XGMII,
-98.3 % offered) and 4.5 ns (GMII, 98.2 %); 52 of 52 and 22 of 22 commits on their named cycle;
-tb_be_loop and tb_be_reset each refuse one BE frame where the pool windows decide nothing, no
-frame against the rule in any test; tb_phy_dead_tx loses 6 and 2 frames (114.4 and 36.0 us of
-line) within the rule. Found by the new checks and fixed in the testbench: cut frames under 18
-bytes in the pcap check (tb_tx_hol, tb_commit_load), the shadowed ``load_min``, and
-tb_pcf_tt_order, whose pushed-back PCF case the new draws missed (now a swept BE pair, 16
-cycles). The pcap check adds 186 s over the 92 runs (about 2 s each, 5 % of their 3,534 CPU
-seconds). Unit benches other than unit_crc32 and the formal tasks were not run (untouched).
+Runs at the audit (seeds of the make fragments, bench and flight builds of the design then; the
+present figures are in the test sections): all 90 top-level tests and model_selftest, plus
+unit_crc32 for ``vtest.sh`` without pcaps. 88 pass; tb_tx_ifg_dic, tb_tx_bag_commit and
+tb_tx_resv_mix_10g fail as listed (``known_failures.txt``, the last at a new time). tb_commit_b
+and tb_commit_load_flight, listed before, pass with the new load frames (known issues,
+weaknesses). Figures: PAUSE holds 204.22 / 153.67 / 54.21 us with no BE start past the
+frame-in-progress slack, 2 pushes at the limit left either way (tb_tx_pause); no priority
+inversion at 1,038 ns (tb_rc_prio); 10,240 TT frames measured at 3.3 ns (XGMII, 98.3 % offered)
+and 4.5 ns (GMII, 98.2 %); 52 of 52 and 22 of 22 commits on their named cycle; tb_be_loop and
+tb_be_reset each refuse one BE frame where the pool windows decide nothing, no frame against the
+rule in any test; tb_phy_dead_tx loses 6 and 2 frames (114.4 and 36.0 us of line) within the
+rule. Found by the new checks and fixed in the testbench: cut frames under 18 bytes in the pcap
+check (tb_tx_hol, tb_commit_load), the shadowed ``load_min``, and tb_pcf_tt_order, whose
+pushed-back PCF case the new draws missed (now a swept BE pair, 16 cycles). The pcap check adds
+186 s over the 92 runs (about 2 s each, 5 % of their 3,534 CPU seconds). Unit benches other than
+unit_crc32 and the formal tasks were not run (untouched).
 
 Cover points
 ------------
@@ -1846,8 +1852,9 @@ the target answered ERR). Their writes now come 5 µs before the target, and tb_
 gained the refused round (a write that ACKs there is an error); all three pass. A copy of that
 case with the refused writes moved to 5 µs before the target fails, as it must (the COMMIT_CYCLE
 write ACKs). The settle's undo after a move is no longer reached by these tests (known issues).
-tb_commit passes on the same design; tb_commit_load fails with code 16 on its 1 Gbit/s and
-100 Mbit/s banks (LEAD 2 µs, known issues), 0 of 52 on the named cycle.
+tb_commit passed on the same design; tb_commit_load failed there with code 16 on its 1 Gbit/s
+and 100 Mbit/s banks (LEAD 2 µs, against that design's code-16 rule), 0 of 52 on the named
+cycle.
 
 A first tb_commit_load run, with commits leaving 100 Mbit/s armed two cycles ahead, showed a
 1,518-byte frame started at 100 Mbit/s before the arming delay the new bank's first TT
@@ -1860,10 +1867,17 @@ After the changes the flight DONE waits for the settle pass (27 µs), which the 
 run after them did not allow for (its next commits were refused while locked); the case now
 issues a commit a cycle after the swap and reads DONE after the pass.
 
-Run times (walltime, 8-core machine at a load of 15-19): tb_commit_load 244-446 s (4.0 ms of
-simulated time), tb_commit_load_flight 476-825 s (3.8-5 ms), the directed tests 20-60 s each,
-builds 3-5 min per configuration. On an unloaded machine expect about half of that; the two
-load tests add about 10 CPU-minutes to ``make test``.
+On main at 9e6fd2c both pass. tb_commit_load: 52 of 52 commits on the named cycle (50 required),
+line load 93.0 / 93.2 % over 3,480 us (89.0 / 89.6 % in frames sent whole), TT shuffle lateness
+at most 1,192.1 ns against the 1,247 ns of one maximum frame, over 176 TT frames, 152 of them
+behind a lower frame. tb_commit_load_flight: 22 of 22 (20 required), 92.6 / 91.6 / 92.6 % over
+4,680 us (88.1 / 85.7 / 87.5 %), 1,155.4 ns over 275 TT frames, 227 behind a lower frame. Their
+IFG at the pins: below, Transmit line across port-rate changes.
+
+Run times of earlier runs (walltime, 8-core machine at a load of 15-19): tb_commit_load
+244-446 s (4.0 ms of simulated time), tb_commit_load_flight 476-825 s (3.8-5 ms), the directed
+tests 20-60 s each, builds 3-5 min per configuration. On an unloaded machine expect about half
+of that; the two load tests add about 10 CPU-minutes to ``make test``.
 
 Synchronization against the network model
 -----------------------------------------
@@ -2121,34 +2135,46 @@ the new rate once the new adapter is open (a 72-byte PAUSE takes 57.6 / 576 / 5,
 of the new rate. A new bank at a slower rate gets a short TT frame (the old bank's long one
 would fill its cycle), dispatched after the first BE frame behind the old frame has room.
 
-Results (seeds of the make fragment; run times wall-clock on the shared machine, at most three
-runs side by side): tb_pause_short_10g passes at 120.1 ns worst (67 of 67 PAUSEs with a frame in
-progress, 9 s), tb_pause_short_1g at 666.0 ns (81 of 84, 31 s), tb_pause_rate_1g at 81.5 ns (9
-of 60, 85 s) and tb_pause_rate_100m at 1.7 ns (1 of 38, 79 s); the short cases catch a decision
-made while a short frame's pad is still to frame, the rate cases one made behind old-rate words,
-the idle end of the last IFG included (tb_pause_rate_100m: 634.1 ns without the GAP chunk).
+Results on main at 9e6fd2c (seeds of the make fragment): the last BE start after the PAUSE end
+at the receive pins, worst of the run, against the target the test prints (the bound at the new
+rate):
 
-The other pairs: ``make run_tb_pause_rate_10g_1g`` passes at 499.8 ns worst against 737 (6 of 42
-PAUSEs with a frame in progress; 5 BE frames behind the 10G frame in a hold, latest 85.7 ns
-after the PAUSE end; 59 s), ``make run_tb_pause_rate_1g_100m`` at 246.1 ns against 7,177 (6 of
-66; 6 behind the 1G frame, latest 246.1 ns; 286 s) and ``make run_tb_pause_rate_100m_1g`` at
-519.3 ns against 737 (22 of 122; 4 behind the 100M frame, latest 80.1 ns; 278 s). Without the
-GAP chunk these were 206.1 ns and 690.3 ns (27 behind the 100M frame): lower decisions now wait
-for the old adapter to take the GAP word. From 10G to 100M the case cannot be formed, so no test
-has it: a 100M PAUSE ends 5.8 us after the swap at the earliest, and the BE frame behind the 10G
-frame (870 ns past the boundary) starts about 1.0 us after it (a trial run of that shape, seed
-126: 0 of 18 PAUSEs met one). With these, the pause sweeps pass as before (tb_pause_sweep_10g /
-1g / 100m at 108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause (holds 204.22 / 153.67 / 54.21
-us), tb_tx_pause_station and tb_tx_rate, which share the BE destination test with
-``pause_rate_case`` in ``km_tb_txchk.c``. Not covered: the flight configuration, short frames at
-100M, PAUSE ends before the swap (a PAUSE of the new rate there meets a closed adapter), and a
-PAUSE of the old rate taken by the old adapter during TRANSITION (the MAC loads its quanta in
-bit times of the port rate, ``units/mac.rst``; the testbench counts them at the receiving
-adapter's rate).
+=====================  ==========  ==========  ======================================
+test                   worst       bound       PAUSEs with a frame in progress
+=====================  ==========  ==========  ======================================
+tb_pause_rate_1g       81.5 ns     150.2 ns    9 of 60
+tb_pause_rate_100m     1.7         150.2       1 of 38
+tb_pause_rate_10g_1g   499.8       737         6 of 42
+tb_pause_rate_1g_100m  246.1       7,177       6 of 66
+tb_pause_rate_100m_1g  519.3       737         22 of 122
+=====================  ==========  ==========  ======================================
 
-GAP chunk after a port-rate change (``units/mac.rst``), runs on this design (seeds of the make
-fragments, bench and flight builds): ``make lint`` clean; unit_rx_mac and unit_crc32 pass; the
-PAUSE cases above; tb_rc_prio 0 inversions (slack 1,038 ns) and 0 tie-order violations over
+The rate cases catch a decision made behind old-rate words, the idle end of the last IFG
+included: without the GAP chunk tb_pause_rate_100m failed at 634.1 ns, and tb_pause_rate_1g_100m
+and _100m_1g gave 206.1 and 690.3 ns (the latter with 27 BE frames behind the 100M frame); lower
+decisions now wait until the old adapter has taken the GAP word (MAC unit, Decision gate). On
+commit 67e461d, with the same worst figures (wall-clock on the shared machine, at most three
+runs side by side): tb_pause_rate_10g_1g 5 BE frames behind the 10G frame in a hold, latest
+85.7 ns after the PAUSE end, 59 s; _1g_100m 6 behind the 1G frame, latest 246.1 ns, 286 s;
+_100m_1g 4 behind the 100M frame, latest 80.1 ns, 278 s; tb_pause_rate_1g 85 s, _100m 79 s.
+tb_pause_short_10g and _1g, not in the runs on 9e6fd2c, pass there at 120.1 ns (67 of 67 PAUSEs
+with a frame in progress, 9 s) and 666.0 ns (81 of 84, 31 s): they catch a decision made while a
+short frame's pad is still to frame.
+
+From 10G to 100M the case cannot be formed, so no test has it: a 100M PAUSE ends 5.8 us after
+the swap at the earliest, and the BE frame behind the 10G frame (870 ns past the boundary)
+starts about 1.0 us after it (a trial run of that shape, seed 126: 0 of 18 PAUSEs met one). On
+commit 67e461d the pause sweeps pass as before (tb_pause_sweep_10g / 1g / 100m at
+108.4 / 564.1 / 5,028.3 ns), and so do tb_tx_pause, tb_tx_pause_station and tb_tx_rate, which
+share the BE destination test with ``pause_rate_case`` in ``km_tb_txchk.c``; tb_tx_rate passes
+on 9e6fd2c too. Not covered: the flight configuration, short frames at 100M, PAUSE ends before
+the swap (a PAUSE of the new rate there meets a closed adapter), and a PAUSE of the old rate
+taken by the old adapter during TRANSITION (the MAC loads its quanta in bit times of the port
+rate, ``units/mac.rst``; the testbench counts them at the receiving adapter's rate).
+
+GAP chunk after a port-rate change (``units/mac.rst``), runs on commit 67e461d (seeds of the
+make fragments, bench and flight builds): ``make lint`` clean; unit_rx_mac and unit_crc32 pass;
+the PAUSE cases above; tb_rc_prio 0 inversions (slack 1,038 ns) and 0 tie-order violations over
 1,100 RC frames; tb_tx_pause_station holds 199.83 / 153.68 / 51.33 us; tb_tx_tt_10g 4.1 ns over
 10,240 TT frames (98.3 % offered, 94.6 % busy), tb_tx_tt_1g 4.5 ns (98.2 %, 83.8 %); tb_commit
 and tb_commit_b TT shuffle lateness 760.0 / 755.8 ns against 1,247; tb_commit_transition
@@ -2156,14 +2182,15 @@ and tb_commit_b TT shuffle lateness 760.0 / 755.8 ns against 1,247; tb_commit_tr
 lateness 1,192.1 ns; tb_commit_load_flight 22 of 22, load 92.6 / 91.6 / 92.6 %, 1,155.4 ns;
 tb_phy_dead_tx loses 6 and 2 frames (114.4 and 36.0 us of line) within the rule; tb_phy_dead_rx,
 tb_rx_port_drops, tb_be_loop and tb_flight_smoke pass, and so do the other rate-change cases
-tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0, tb_rx_rate_tt, tb_sync_loss_launch (7.5
-ns), tb_tx_lead_100m, tb_tx_lead_commit, tb_tx_lead_cycle, tb_tx_lead_edge, tb_tx_lead_edge_1g,
-tb_tx_lead_short and tb_tx_ifg_dic (mean gap 11.870 bytes, 11 to 15, deficit 3). Coverage builds
-of tb_pause_rate_100m and tb_pause_rate_1g hit c_gap_flush 66 and 101 times, c_gap_wait for
-12,123 and 1,860 cycles and c_gap_wait_two for 0 and 1,860: about 319 cycles (one 640 ns MII
-word) per swap to 10G from 100M, and 31 + 31 cycles (two 64 ns GMII words) per swap from 1G, as
-the lane arithmetic gives for their 65- and 205-byte frames (p = 5 and 1). Not run on this
-design: the rest of ``make test``, the suite's coverage, elab, formal and mutants.
+tb_commit_early, tb_rx_rate_cable, tb_rx_rate_cable0, tb_rx_rate_tt, tb_sync_loss_launch
+(7.5 ns), tb_tx_lead_100m, tb_tx_lead_commit, tb_tx_lead_cycle, tb_tx_lead_edge,
+tb_tx_lead_edge_1g, tb_tx_lead_short and tb_tx_ifg_dic (mean gap 11.870 bytes, 11 to 15, deficit
+3). Coverage builds of tb_pause_rate_100m and tb_pause_rate_1g hit c_gap_flush 66 and 101 times,
+c_gap_wait for 12,123 and 1,860 cycles and c_gap_wait_two for 0 and 1,860: about 319 cycles (one
+640 ns MII word) per swap to 10G from 100M, and 31 + 31 cycles (two 64 ns GMII words) per swap
+from 1G, as the lane arithmetic gives for their 65- and 205-byte frames (p = 5 and 1). Not run
+on that commit: the rest of ``make test``, the suite's coverage, elab, formal and mutants. On
+main at 9e6fd2c tb_tx_tt_10g, tb_commit_load and tb_commit_load_flight give the same figures.
 
 Transmit line across port-rate changes
 --------------------------------------
@@ -2227,57 +2254,60 @@ tb_rate_disabled        bench 100M  IC_DUR 40 us; TT and BE at 100M for three
 ======================  ==========  ==============================================
 
 The check is also on in tb_pause_rate_1g, _100m, _10g_1g, _1g_100m and _100m_1g
-(``pause_corner.mk``), tb_commit_load and tb_commit_load_flight (``commit_load.mk``) and tb_tx_rate
-(``tx.mk``). Results on the current design, the fragments' seeds, wall-clock run times on the
-shared machine (load 7-8, three jobs):
+(``pause_corner.mk``), tb_commit_load and tb_commit_load_flight (``commit_load.mk``), tb_tx_rate
+(``tx.mk``) and tb_rate_wait_lane (below). Results on main at 9e6fd2c, the fragments' seeds; in
+brackets the gaps a port and, where given, those of them after a frame at another rate on the
+channel:
 
-======================  ==============================================================  ======
-test                    IFG at the pins: 10G worst deficit / min gap; 1G, 100M min gap  run
-======================  ==============================================================  ======
-tb_pause_rate_1g        10G 3 / 9 bytes (179 gaps a port); 1G 1,036 bytes               103 s
-tb_pause_rate_100m      10G 3 / 9 (113); 100M 176.5; fails as before on ``PAUSE``       134 s
-                        only (634.1 ns, the known failure), no IFG error
-tb_pause_rate_10g_1g    10G 0 / 11,283; 1G 12.0 (125 gaps a port)                       67 s
-tb_pause_rate_1g_100m   1G 12.0 (133-140 gaps), 100M 12.0 (126-133)                     352 s
-tb_pause_rate_100m_1g   1G 12.0 (365), 100M 177.0                                       366 s
-tb_commit_load          10G 3 / 9 (3,381 and 1,479 gaps); 1G 12.0; 100M 12.0; 52 of 52  264 s
-                        commits on the named cycle, load 91.7 / 93.2 %
-tb_commit_load_flight   10G 3 / 9 on each port (2,205-4,271 gaps); 1G 12.0; 100M 12.0;  620 s
-                        22 of 22, load 92.6 / 91.9 / 92.6 %
-tb_tx_rate              ch0 10G 3 / 9 (542 gaps); ch1 10G 2 / 11, 1G 12.0, 100M 12.0    195 s
-tb_pause_rate_back      passes: 18 returns (9 a port) with the 10G /S/ 45.1 to 338.9    217 s
-                        ns before the old frame's end on the MII pins; MII gaps after
-                        a return 15.5 to 26.5 bytes, every MII gap at least 12.0
-tb_rate_reset           passes: at the reset ch0's old frame 8,828 ns into its          28 s
-                        9,040 ns, ch1's 6,354 ns; after it 10G 0 / 12, 100M 12.0, the
-                        post-reset swap's MII return gaps 1,137 and 972.5 bytes; 70
-                        register reset values and the counters as specified
-tb_rate_disabled        passes: first XGMII /S/ of both ports on lane 0 after the       46 s
-                        enable, 100M 20.0, 10G gaps from 12,587 bytes (no
-                        back-to-back 10G frames); 34 frames, none missing
-======================  ==============================================================  ======
+======================  ======================================================================
+test                    IFG at the pins: 10G worst deficit / min gap; 1G, 100M min gap
+======================  ======================================================================
+tb_pause_rate_1g        10G 3 / 9 bytes (179 gaps, 29); 1G 1,036 bytes (63, 30)
+tb_pause_rate_100m      10G 3 / 9 (113, 18); 100M 176.5 (41, 19)
+tb_pause_rate_10g_1g    10G 0 / 11,283 (45, 21); 1G 12.0 (125, 20)
+tb_pause_rate_1g_100m   1G 12.0 (133-140, 33); 100M 12.0 (126-133, 32)
+tb_pause_rate_100m_1g   1G 12.0 (365, 60); 100M 177.0 (125, 61)
+tb_commit_load          10G 3 / 9 (3,380 and 1,492 gaps); 1G 12.0; ch1 100M 12.0
+tb_commit_load_flight   10G 3 / 9 on each port (2,207-4,271 gaps); 1G 12.0; 100M 12.0
+tb_tx_rate              ch0 10G 3 / 9 (542); ch1 10G 2 / 11 (19), 1G 12.0 (43), 100M 12.0 (25)
+tb_pause_rate_back      10G 0 / 199,888 (11, 11); 100M 12.0 (81, 12): 18 returns (4 required)
+                        with the 10G /S/ 13.1 to 338.9 ns before the old frame's end on the MII
+                        pins, MII gaps after a return 15.5 to 26.5 bytes
+tb_rate_reset           10G 0 / 12 (11-12); 100M 12.0 (14-16): both old frames still on the MII
+                        pins at the reset; the post-reset swap's MII return gaps 1,137 and
+                        972.5 bytes; register reset values and the counters as specified
+tb_rate_disabled        first XGMII /S/ of both ports on lane 0 after the enable; 100M 20.0
+                        (5); 10G gaps from 12,587 bytes (10, no back-to-back 10G frames); every
+                        frame delivered
+======================  ======================================================================
 
-In tb_pause_rate_back the 10G frame is sent before B2 in the 12 steps whose old frame ends at
-least 1,080 ns before B2 and overlaps the MII frame in 9 of them on each port; from 1,000 ns on it waits for
-B2 and leaves at 100M. Before B2 the frame is held by the MAC's decision gate until no old-rate
-word is left in the MAC (MAC unit, Decision gate) and its /S/ by the MII adapter taking the old
-IFG's idle end (MAC unit, Known limits), both on the old frame's 640 ns word grid from its fixed
-dispatch: /S/ about 2.0 us before B2 for old frames ending 1,960 to 1,640 ns before it, 1.4 us for
-1,560 to 1,080 ns. While B2 is armed a lower frame must fit before it after ``line_free``,
-the old frame's projected end with its 12-byte IFG at 100M (``units/sched.rst``), so the MII IFG
-is over before B2 whenever a 10G frame went in between, and the 100M frame after B2 starts at
-least 15.5 bytes after the old frame. The return this test forms therefore cannot show an old
-IFG cut short (its idle lanes lost) on this design; a shape with the next MII frame queued right
-behind the old IFG is not reached (known issues). Not run: the rest of ``make test``, coverage,
-mutants and elab, the flight configuration of the three new cases, XGMII as
-the old rate of a return, a reset at other offsets from the swap, and a disabled port whose
-stopped clock cuts a frame.
+Every test of the table passes. Run times of the first run (the design before the GAP word,
+wall-clock at a load of 7-8, three jobs): tb_pause_rate_1g 103 s, _100m 134 s, _10g_1g 67 s,
+_1g_100m 352 s, _100m_1g 366 s, tb_commit_load 264 s, tb_commit_load_flight 620 s, tb_tx_rate
+195 s, tb_pause_rate_back 217 s, tb_rate_reset 28 s, tb_rate_disabled 46 s.
+
+In tb_pause_rate_back the 10G frame goes before B2 in 12 of the 18 steps a port (the MII gaps
+after another rate); in the others it waits for B2 and leaves at 100M. Before B2 the MAC's
+decision gate holds it until the MII adapter has taken the GAP word, the idle end of the old
+frame's last IFG (MAC unit, Decision gate), so its decision follows the old frame's 640 ns MII
+word grid from its fixed dispatch. The adapter takes words ahead of its pins by as much as its
+FIFO and gearbox hold (PHY unit, FIFOs), so the 10G /S/ can come before the old frame's end on
+the MII pins. While B2 is armed a lower frame must fit before it after ``line_free``, the old
+frame's projected end with its 12-byte IFG at 100M (``units/sched.rst``), so the MII IFG is over
+before B2 whenever a 10G frame went in between, and the 100M frame after B2 starts at least
+15.5 bytes after the old frame. The return this test forms therefore cannot show an old IFG cut
+short (its idle lanes lost); a shape with the next MII frame queued right behind the old IFG is
+not reached (known issues). Not covered: the flight configuration of the three cases, XGMII as
+the old rate of a return, a reset at other offsets from the swap or one shown to meet the GAP
+word still in the MAC, a disabled port whose stopped clock cuts a frame, and a clock that stops
+while the GAP word waits (tb_rate_disabled stops both clocks on an idle line).
 
 Lower-frame wait after a rate change, by the old frame's FCS lane
 ------------------------------------------------------------------
 
-After a commit to 10G, a lower frame waits for the old rate's words to leave the MAC (MAC
-unit, decision gate). tb_rate_wait_lane measures that wait at the pins, from the old frame's
+After a commit to 10G, a lower frame waits until the old adapter has taken the GAP word, the
+idle end of the old frame's last IFG, and no old-rate word is left in the MAC (MAC unit,
+Decision gate). tb_rate_wait_lane measures that wait at the pins, from the old frame's
 /T/ (TX_EN low) on GMII or MII to the /S/ of the BE frame behind it on XGMII, with the old
 frame's length swept over the eight lanes its FCS can start on. Check ``opt rate_wait_1g`` and
 ``rate_wait_100m`` (``km_tb_line.c``): every trial within its bound, at least n trials from
@@ -2323,34 +2353,29 @@ tb_rate_wait_lane     bench 100M  IC_DUR 30 us; commits swap both ports to 10G (
                                   and the scoreboard
 ====================  ==========  ===========================================================
 
-Results on the current design (seed 133; runs of 69 and 96 s wall-clock, 69 and 74 s CPU, at
-a load of about 6): tb_rate_wait_lane passes. Wait from /T/ to the BE /S/ per FCS lane, three
-trials each, and the worst margin (bound − wait):
+Results on main at 9e6fd2c (seed 133): tb_rate_wait_lane passes. Over 24 trials from each rate,
+every FCS lane among them, the wait from /T/ to the BE /S/ and the worst margin (bound − wait,
+MEASURED as ``rate_wait_margin_1g`` and ``_100m``):
 
-===  ==================  ==========  ===================  ==========
-p    from 1G, wait       margin      from 100M, wait      margin
-===  ==================  ==========  ===================  ==========
-0    20.6 to 22.1 ns     92.9 ns     −338.3 to −334.7 ns  737.7 ns
-1    45.2 to 50.1        120.9       188.9 to 192.6       770.4
-2    36.3 to 42.6        120.4       108.2 to 113.8       769.2
-3    30.4 to 35.3        119.7       29.4 to 33.1         769.9
-4    21.4 to 26.4        120.6       −48.5 to −44.9       767.9
-5    14.0 to 18.9        120.1       −130.1 to −126.5     769.5
-6    5.0 to 6.5          124.5       −210.8 to −207.2     770.2
-7    −2.4 to 2.5         120.5       −291.5 to −286.0     769.0
-===  ==================  ==========  ===================  ==========
+=========  ====================  ==============================
+old rate   wait                  worst margin
+=========  ====================  ==============================
+1G         20.6 to 82.1 ns       87.7 ns, at FCS lane p = 3
+100M       −338.3 to 224.6 ns    735.9 ns, at p = 4
+=========  ====================  ==============================
 
-MEASURED: ``rate_wait_margin_1g`` 92.9 ns, ``rate_wait_margin_100m`` 737.7 ns, both at p = 0.
-A negative wait is a 10G /S/ before the old frame has left its pins; the old adapter buffers
-up to 1,360 ns of 100M line (MAC unit, known limits), and tb_pause_rate_back shows the same
-overlap (45.1 to 338.9 ns). The bound counts none of that buffering, so the margins are about
-its size: an extra wait shorter than them passes (known issues). Both checks were shown to fire
-by hand: with 700 ns taken off the bound 5 of 5 1G trials failed, and a case of 5 trials had 3
-lanes a rate reported missing. With the change, tb_pause_rate_1g passes (88.1 ns, 86 s),
-tb_pause_rate_100m fails as before on ``PAUSE`` only (634.1 ns, 99 s), and tb_pause_rate_back
-(147 s) and tb_rate_reset (22 s) pass with the figures above. Not run: the rest of ``make
-test``, coverage, mutants and elab. Not covered: the flight configuration, an old frame that is
-not held (s other than 0), 10G as the old rate, and a stopped old PHY clock.
+48 first XGMII starts after another rate, each on lane 0 (``rate_starts 48``); IFG at the pins:
+10G 0 / 74,771 bytes (23 gaps a port), 1G from 3,436 bytes, 100M from 303 bytes (27 gaps a
+port). A negative wait is a 10G /S/ before the old frame has left its pins: the gate waits only
+until the old adapter has taken the GAP word, and the adapter takes words ahead of its pins by
+as much as its FIFO and gearbox hold (PHY unit, FIFOs); tb_pause_rate_back shows the same
+overlap (13.1 to 338.9 ns). The bound counts none of that buffering, so an extra wait shorter
+than the margins passes (known issues). At the first writing (the design before the GAP word)
+both checks were shown to fire by hand: with 700 ns taken off the bound 5 of 5 1G trials failed,
+and a case of 5 trials had 3 lanes a rate reported missing; that run took 69 and 96 s
+wall-clock, 69 and 74 s CPU, at a load of about 6. Not covered: the flight configuration, an old
+frame that is not held (s other than 0), 10G as the old rate, and a lower frame behind a stopped
+old PHY clock.
 
 Mutants
 -------
