@@ -354,7 +354,7 @@ Weaknesses
   MEASURED without them); no receive traffic (tb_commit covers receive windows across commits).
 * Model simplifications: the RC pacing restart on a BAG change is taken at admission, not when
   the frame reaches its queue's head (the block does not restart: it paces from the last release
-  at the new BAG; tb_tx_bag_commit passes on both); a TT frame counts against ``ref_limit`` until its start at
+  at the new BAG; tb_tx_bag_commit, a BAG change at a commit, passes); a TT frame counts against ``ref_limit`` until its start at
   the pins (the block releases it after its end).
 
 * Testbench: the TT start window behind another TT frame allows its line end plus the lane
