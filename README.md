@@ -140,19 +140,18 @@ included, fill and taps not); slack in ps, worst over the unit's clocks (per clo
 may add buffers up to half the unit's cells (`syn/hold_repair.tcl`; the flow stops at a fifth,
 too few where unit inputs drive RAM write pins with their 50 ps hold). Run time
 is the wall clock of `make pnr`, the unit's synthesis included; peak memory is the largest
-process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on; each laid-out unit's files are the same on main
-at 05f10c9. Layouts ran one
-at a time on a machine shared with other work, which sets the run times. Rows without an RTL
-commit were laid out under the earlier constraints (one port delay for minimum and maximum,
-no sign-off gates) and are not yet re-run.
+process's (`/usr/bin/time -v`). RTL is the commit whose RTL the layout ran on; each laid-out
+unit's files are the same on main at 02de47d. Every row is under the port minimum delays and
+the sign-off gates above. Layouts ran one at a time on a machine shared with other work (two
+syntheses and test builds beside km_phy_if), which sets the run times.
 
 | unit | RTL | cells | macros | area µm² | util. | routed | DRC | WC setup | WC hold | BC setup | BC hold | run time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | km_time_base | 4b6a33e | 8,756 | 0 | 1,110 | 44.3 % | yes | 0 | +236.0 | +22.3 | +818.7 | +14.1 | 20 min | 3.6 GB |
-| km_rx_mac | 6f04d5a | 6,230 | 0 | 861 | 42.8 % | yes | 0 | +633.5 | +26.4 | +999.3 | +15.3 | 28 min | 3.1 GB |
-| km_tx_mac | 05f10c9 | 8,617 | 0 | 1,123 | 42.6 % | yes | 0 | +513.5 | +33.4 | +952.9 | +17.6 | 31 min | 3.9 GB |
-| km_phy_if | – | 16,353 | 0 | 2,414 | 42.5 % | yes | 0 | +461.1 | +55.8 | +609.7 | +14.7 | 25 min | 6.3 GB |
-| km_rc_shaper | – | 9,583 | 6 | 2,574 | 42.2 % | yes | 0 | +476.0 | +59.7 | +1,070.0 | +16.8 | 140 min | 4.7 GB |
+| km_rx_mac | 8037c74 | 6,456 | 0 | 873 | 42.7 % | yes | 0 | +622.1 | +19.1 | +989.3 | +17.9 | 32 min | 3.8 GB |
+| km_tx_mac | 457b9d1 | 8,543 | 0 | 1,120 | 42.8 % | yes | 0 | +487.7 | +24.8 | +911.1 | +16.5 | 34 min | 4.7 GB |
+| km_phy_if | 6d8c0d2 | 17,541 | 0 | 2,500 | 44.0 % | yes | 0 | +435.8 | +22.1 | +596.3 | +14.5 | 60 min | 6.8 GB |
+| km_rc_shaper | 8037c74 | 9,624 | 6 | 2,577 | 42.2 % | yes | 0 | +473.4 | +21.6 | +987.2 | +16.5 | 30 min | 5.2 GB |
 | km_buf_dist (of km_buf_mgr) | 4b6a33e | 479 | 0 | 52 | 51.6 % | yes | 0 | +434.9 | +23.8 | +587.1 | +21.0 | 5.8 min | 1.3 GB |
 | km_sync_log (of km_sync_engine) | 4b6a33e | 1,540 | 3 | 444 | 47.6 % | yes | 0 | +852.6 | +18.3 | +1,104.3 | +11.0 | 12 min | 1.9 GB |
 | km_sch_cmt (of km_tt_sched) | 4b6a33e | 1,879 | 0 | 236 | 17.2 % | yes | 0 | +499.0 | +13.5 | +697.1 | +13.8 | 12 min | 2.1 GB |
@@ -166,12 +165,13 @@ no sign-off gates) and are not yet re-run.
 
 Hold buffers the flow inserted (after CTS, after global routing): km_buf_dist 1 + 0, km_sync_log
 552 + 37 (its log RAM's write data comes straight from the unit's inputs), km_sch_cmt 45 + 2,
-km_rx_mac 2 + 0, km_time_base 49 + 0, km_tx_mac 33 + 0.
+km_rx_mac 0 + 0, km_time_base 49 + 0, km_tx_mac 1 + 7, km_phy_if 1,320 + 0 (252 endpoints, worst
+the GMII transmit outputs at −417 ps: their 0.5 ns hold at the PHY), km_rc_shaper 582 + 1.
 
-km_rc_shaper is the first layout with macros (six register-file macros). Its run time is mostly
-CPU starvation at a load of 20-40: macro placement 11 min at 14 % of a core, the pin access of
-global and detailed routing 10 min each, detailed routing 99 min in all (2,284 violations after
-the first pass, 0 after the seventh). The pin access's row-pattern step is single-threaded (6.5
+km_rc_shaper is the first layout with macros (six register-file macros). An earlier run of it, at
+a load of 20-40, took 140 min, mostly CPU starvation: macro placement 11 min at 14 % of a core,
+the pin access of global and detailed routing 10 min each, detailed routing 99 min in all; the
+run above took 30 min at a load near 8. The pin access's row-pattern step is single-threaded (6.5
 to 7 CPU minutes there) and runs in both routing steps; that km_host_if's long global routing
 was the same step is likely but was not measured. The units marked not run were not started for
 lack of time; they go smallest first by the cell counts below. km_sch_cmt's first run stopped in
