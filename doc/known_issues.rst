@@ -288,10 +288,12 @@ Weaknesses
 * The C model paces an RC VL by its BAG alone; the shaper sends at most one frame of a VL per
   pass (2 NUM_VL cycles, 4.1 us in flight). A case that offers one VL faster than that sees
   shaper drops the model does not expect (tb_chen_settle_flight's case is kept below that rate).
-* File length: km_top.sv (635, with the shared VL table) and km_buf_mgr.sv (610) have more lines
-  that are neither blank nor comment (ports and instances included) than the house limit of
-  about 600 lines of logic. Not split yet. km_host_commit.sv is split (518 and 242 in
-  km_host_commit_seq.sv), km_buf_txq.sv too (598, its done FIFO in km_buf_txdone.sv).
+* File length: km_top.sv (638, with the shared VL table), km_buf_txq.sv (615, its done FIFO
+  already in km_buf_txdone.sv; the registered class-full flags took it past 600) and
+  km_buf_mgr.sv (610) have more lines that are neither blank nor comment (ports and instances
+  included) than the house limit of about 600 lines of logic. Not split yet: the per-class
+  counts and flags of km_buf_txq would go to a module of their own. km_host_commit.sv is split
+  (518 and 242 in km_host_commit_seq.sv).
 * unit_tt_sched seeds 18, 42, 58 (a PCF launched up to 26 ns before its earliest projected
   launch at 1 Gbit/s) and 32 (the scheduler idle 200 ns with a fitting head at 100 Mbit/s)
   failed on the projection overwriting ``line_free`` with ``line_now``; fixed in km_sch_proj

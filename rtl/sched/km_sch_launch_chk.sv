@@ -36,9 +36,14 @@ module km_sch_launch_chk
     head_kept_q |-> not_empty && (due == (head_early ? want_early : want_plain)))
   else $error("km_sch_launch: registered launch compare is not the head's");
 
-  // a head is compared before it steps, so a new one never steps in its first cycle
+  // a head is compared before it steps: from the FIFO's side, a head new this cycle (the FIFO
+  // was empty or popped) never steps
   a_due_compared :
-  assert property (@(posedge clk) disable iff (!rst_n) due |-> head_kept_q)
+  assert property (@(posedge clk) disable iff (!rst_n) not_empty && (!$past(
+      not_empty
+  ) || $past(
+      due
+  )) |-> !due)
   else $error("km_sch_launch: launch step without a compare of its head");
 
   // a head already due at its first compare: pushed late, or less than a cycle behind the step
