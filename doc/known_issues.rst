@@ -31,21 +31,21 @@ Not built or not run
   2 h 20 min of global routing). km_buf_txw is synthesized only with its default traffic class;
   the parents' own glue is in no layout.
 * Gate level (``make gate_x``, ``make gate_test``, outside CI): ``gate_x`` passes on the bench
-  netlist of ``make synth CFG=bench`` (commit 758cf86, 423,308 cells; Icarus compile 108 s and
-  5.2 GB, run 496 s): every control output of km_top is known from core cycle 1 to 800 after
-  reset release and no macro sees a write with an unknown address or mask. The eight unknown
-  writes of the first run were Icarus 13 returning 1 for ``$isunknown`` of a fully known
-  concatenation; the macro checks now test each port whole, a model bench checks the checks
-  (16 unknown-control cases raise their 16 errors, known traffic none), and a run with reset
-  never asserted fails as it must. Data outputs carry an unknown bit in every cycle; they are not
-  checked and the output was not found. ``gate_test`` passes on the same netlist
-  (tb_be_loop's case: 216 BE frames delivered, 1 dropped as the model allows, 0 errors, 4 pcap
-  files decoded clean, the counts of the RTL run). Yosys flattens it first with the cells'
-  functions from the PDK's Liberty (TT, RVT), because Verilator with the cells as modules ran out
-  of memory (108 min in V3Inline at 4.7 GB, then past 7.3 GB). The 43 combinational cell types
-  are proved equal to their Verilog models by SAT (``dv/gate/cell_eq.sh``); the two flop types
-  (UDP tables) are compared by hand only. Build 22 min, 6.0 GB for Verilator (9.3 GB with the
-  C++ compiles), run 146 s. The RTL's bound checkers are not built on the netlist.
+  netlist of ``make synth CFG=bench`` (RTL of commit 02de47d, 411,286 cells; Icarus compile 88 s
+  and 5.0 GB, run 372 s): every control output of km_top is known from core cycle 1 to 800 after
+  reset release and no macro sees a write with an unknown address or mask. The macro checks
+  test each port whole (Icarus 13 returns 1 for ``$isunknown`` of a fully known concatenation),
+  a model bench checks the checks (16 unknown-control cases raise their 16 errors, known traffic
+  none), and a run with reset never asserted fails as it must (shown on an earlier netlist).
+  Data outputs carry an unknown bit in every cycle; they are not checked and the output was not
+  found. ``gate_test`` passes on the same netlist (tb_be_loop's case: 216 BE frames delivered, 1
+  dropped as the model allows, 0 errors, 4 pcap files decoded clean, the counts of the RTL run).
+  Yosys flattens it first with the cells' functions from the PDK's Liberty (TT, RVT), because
+  Verilator with the cells as modules ran out of memory (108 min in V3Inline at 4.7 GB, then
+  past 7.3 GB). The 46 combinational cell types are proved equal to their Verilog models by SAT
+  (``dv/gate/cell_eq.sh``); the two flop types (UDP tables) are compared by hand only. Build
+  1,024 s, run 185 s. The RTL's bound checkers and the testbench's preemption monitor, which
+  reads scheduler internals, are not built on the netlist.
 * Mutants: no row is waived. The 14 rows once on top-level tests are on seven unit benches
   (``dv/unit/mutants``), each shown to kill its row; those benches run only in ``make mutants``
   (once, on the unmutated copy), not in ``make test``, so their coverage is not in the figures.
@@ -240,20 +240,13 @@ Not covered by a project test
 Timing
 ------
 
-* ``make synth`` under the port minimum delays and the sign-off gates: not run to its end. The
-  bench run on main's RTL of 05f10c9 synthesized in 30 min (its yosys step 2.2 GB; Yosys
-  counts 404,077 cells with the macros, before the timing step's buffering, so not the
-  table's count) and its timing step's hold repair started at -475.8 ps (``gmii_txd_o``, the
-  PHY's 0.5 ns hold, no clock tree) over 1,726 endpoints; it was stopped there, unfinished,
-  when the work stopped. Flight not started. The figures below are of the earlier
-  constraints.
-* ``make synth`` (flight) on the RTL of commit b8c2a08, with the km_sch_late register stage:
-  no negative slack at either corner, WC setup +87.3 ps (the commit sequencer's target into the
-  TT commit stage's cycle bound), BC hold 0.0 ps after 461 of the flow's delay cells (-12.4 ps
-  before them, flop to macro write-data pins). Not in that run: the later km_crc32_64 and
-  km_buf_wreng changes. Bench (``make synth CFG=bench`` on the RTL with those changes): no
-  negative slack, WC setup +173.2 ps, BC hold 0.0 ps after 1,306 delay cells. No wires, ideal clocks; the hold repair is done
-  before placement, where the layout flow would do it after the clock tree.
+* ``make synth`` and ``make synth CFG=bench`` under the port minimum delays and the sign-off
+  gates, on the RTL of commit 02de47d: both pass, no negative slack at either corner. Flight WC
+  setup +93.4 ps (a channel's transmit done entry into its queue-link RAM's write data), bench
+  +118.5 ps (a frame-duration stage into the TT projection's end time); BC hold 0.0 ps after
+  2,514 and 2,703 delay cells, -475.8 ps before them at the GMII transmit outputs. No wires, ideal clocks; the hold repair is done before placement, where the
+  layout flow would do it after the clock tree, so the synthesis hold figures say little about
+  the routed top.
 * Unit layouts take 30 % of the cycle on each side of a unit-to-unit port, which does not add
   up across two units in the worst case, and a minimum of 30 ps in and 0 out from the clock at
   one of the unit's own flops, which assumes the top's tree balances the units' clocks; the

@@ -200,10 +200,13 @@ macros), km_redundancy 14,019 (3), km_phy_if 15,569, km_stats 16,176 (4), km_hos
 The parents' own glue (km_tt_sched, km_buf_mgr) is not in any of these layouts; the top's
 synthesis times it without wires.
 
-The synthesized netlist's checks (`make gate_x`, `make gate_test`, outside CI): `gate_x` passes on the bench
-netlist (423,308 cells, commit 758cf86): every control output known from core cycle 1 to 800
-after reset and no RAM write with an unknown address or mask; `gate_test` passes on it (tb_be_loop's
-case, 0 errors; the netlist flattened by Yosys with the Liberty cell functions, known issues).
+The synthesized netlist's checks (`make gate_x`, `make gate_test`, outside CI), on the bench
+netlist of the synthesis below (RTL of commit 02de47d, 411,286 cells in Yosys's count): `gate_x`
+passes, every control output known from core cycle 1 to 800 after reset and no RAM write with an
+unknown address or mask (Icarus compile 88 s at 5.0 GB, run 372 s); `gate_test` passes
+(tb_be_loop's case: 216 BE frames delivered, 1 dropped as the model allows, 0 errors, 4 pcap
+files decoded clean; build 1,024 s, run 185 s; the netlist flattened by Yosys with the Liberty
+cell functions, known issues).
 
 ## Measured results
 
@@ -221,10 +224,10 @@ named) and `make synth`. Targets are the requirements' figures.
 | same, three peer SMs with their own oscillators (+28, +59, −47 ppm) and synchronization, INs queued behind 1,505-byte frames at the switch egress ports, clk_core at +100 / −100 ppm | 1.9 ns / 2.3 ns | 40 ns | `make test`, tb_sync_net_queue_p100 / tb_sync_net_queue_m100 |
 | same through a compression master per channel (own oscillators, compressed point + 1 µs delay) | 2.0 ns / 1.9 ns | 40 ns | `make test`, tb_sync_net_cm_p100 / tb_sync_net_cm_m100 |
 | commits under full load (at least 90 % of every line: TT, RC levels 0–3, maximum-length BE), TT VL masks and classes changing, port-rate changes between every pair of rates, each on its named cycle, no TT or RC frame lost, duplicated or truncated | 52 of 52 on their named cycle (5 of them moved while armed; plus 3 late and 3 bad-CRC commits refused), load 91.7 % and 93.2 %; flight: 22 of 22 (target 20), load 91.9–92.6 % | 50 | `make test`, tb_commit_load, tb_commit_load_flight |
-| flight synthesis: standard cells, macros, cell area (LEF footprints) | 711,337 cells, 449 macros; 99,448 µm² standard cells + 204,854 µm² macros (synthesis count before buffering 711,786) | – | `make synth` |
-| worst slack, flight, after synthesis (high-fanout nets buffered, hold repaired, no wires, ideal clocks), all clocks: WC setup / WC hold / BC setup / BC hold | +87.3 / +46.9 / +1,055.2 / 0.0 ps after 461 hold delay cells (BC hold −12.4 ps before them, flop to macro write-data pins); worst setup path the commit sequencer's target to the TT commit stage's cycle bound (`u_tt_sched.u_cmt.bnd_cc_q`) | ≥ 0 | `make synth` |
-| bench synthesis after the RAM mapping: standard cells, macros, area | 412,040 cells, 50 macros; 59,770 µm² standard cells + 16,196 µm² macros (423,308 before the second area attempt) | 300,000 cells (goal; not met) | `make synth CFG=bench` |
-| worst slack, bench, as above: WC setup / WC hold / BC setup / BC hold | +173.2 / +46.9 / +1,090.0 / 0.0 ps after 1,306 hold delay cells (BC hold −20.3 ps before them) | ≥ 0 | `make synth CFG=bench` |
+| flight synthesis: standard cells, macros, cell area (LEF footprints) | 709,129 cells, 449 macros; 98,374 µm² standard cells + 204,854 µm² macros | – | `make synth` |
+| worst slack, flight, after synthesis (high-fanout nets buffered, hold repaired, no wires, ideal clocks), all clocks, port minimum delays: WC setup / WC hold / BC setup / BC hold | +93.4 / +22.0 / +1,049.0 / 0.0 ps after 2,514 hold delay cells (BC hold −475.8 ps before them, at the GMII transmit outputs' 0.5 ns hold); worst setup path a channel's transmit done entry into its queue-link RAM's write data (`u_buf_mgr.g_ch[2].u_txq`) | ≥ 0 | `make synth` |
+| bench synthesis after the RAM mapping: standard cells, macros, area | 411,286 cells, 50 macros; 59,680 µm² standard cells + 16,196 µm² macros | 300,000 cells (goal; not met) | `make synth CFG=bench` |
+| worst slack, bench, as above: WC setup / WC hold / BC setup / BC hold | +118.5 / +22.0 / +1,089.5 / 0.0 ps after 2,703 hold delay cells (BC hold −475.8 ps before them); worst setup path a frame-duration stage into the TT projection's end time (`u_tt_sched.u_proj.held_end_q`) | ≥ 0 | `make synth CFG=bench` |
 
 ### Coverage
 
@@ -263,9 +266,12 @@ only. The 2-core time under `taskset -c 0,1` was not measured on this commit; th
 measurement was projected at about 145 min (known issues).
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
 `make lint` 73 s (commit b8c2a08).
-The synthesis figures above are of the earlier port constraints (one delay for minimum and
-maximum, so no port hold check could fail) and ran before the sign-off gates; neither
-configuration has been synthesized to its end under the present ones (known issues). The flight synthesis figures come from one `make synth` run on the RTL of commit b8c2a08 (with the km_sch_late stage; the later changes of km_crc32_64 and km_buf_wreng are not in it), on a machine at a load of 20-38: synthesis 75 min, the timing step with hold repair about 70 min. The bench figures come from one run on the RTL of main with the km_crc32_64 and km_buf_wreng changes (commit 90f2280's RTL): synthesis 37 min, then the timing step.
+The synthesis figures above are of one `make synth` and one `make synth CFG=bench` run each on
+the RTL of commit 02de47d (the RTL on main is the same but for the bound checkers), under the
+present port delays and with the sign-off gates, both passed, side by side on the 8-core machine
+beside test builds and gate-level runs: flight synthesis 48 min and 96 min in all (peak 4.2 GB),
+bench 29 min and 69 min in all (peak 2.5 GB). The timing step's hold repair works without a clock
+tree; its worst endpoint before repair is a GMII transmit output (0.5 ns hold at the PHY).
 `make mutants` (31 rows: 30 drawn faults and the fragment rule), in the CI run above: 29
 killed, 2 proved equivalent by eqy, none waived.
 Table and results: `dv/mutants/mutants.tsv`, `doc/verification.rst`.
