@@ -924,3 +924,36 @@ deletion.
      - The documents changed together; the three cases run again and their figures kept.
      - tb_pause_rate_10g_1g, tb_pause_rate_1g_100m, tb_pause_rate_100m_1g (499.8 / 246.1 /
        519.3 ns against 737 / 7,177 / 737)
+
+Code review of the GAP chunk and the retimed launch, queue and projection paths
+-------------------------------------------------------------------------------
+
+The RTL of the GAP chunk (km_tx_mac, km_tx_mac_ahead), the registered launch compares and
+per-rate release sums (km_sch_launch), the registered class-full flags (km_buf_txq), the
+per-rate sums of km_sch_proj and the one-branch oversize close of km_rx_mac was read against
+the unit documents and the logic it replaced, with side-by-side benches of the old and new
+launch unit (200,000 cycles). No fault lost, duplicated or cut a frame or moved a launch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 44 26 18
+
+   * - id
+     - sev
+     - failing case
+     - fix
+     - covered by
+   * - R1
+     - m
+     - a_due_compared (``due |-> head_kept_q``) restated the RTL's own assign and could not
+       fail: with ``head_kept_q <= not_empty`` a new head steps on the old head's compare and
+       it still held.
+     - Asserted from the FIFO's side: a head new this cycle (FIFO empty or popped the cycle
+       before) never steps.
+     - unit_tt_sched fails on a copy with that fault (first at the FIFO's a_no_pop_empty)
+   * - R2
+     - m
+     - km_buf_txq.sv has 615 lines of logic, past the house limit of about 600.
+     - Not split yet: listed in the known issues (the per-class counts and flags would go to a
+       module of their own).
+     - none
