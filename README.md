@@ -231,17 +231,17 @@ named) and `make synth`. Targets are the requirements' figures.
 
 ### Coverage
 
-`make COVERAGE=1 test coverage` in the final CI run (209 tests, bench and flight, unit and
+`make COVERAGE=1 test coverage` in the final CI run (218 tests, bench and flight, unit and
 top-level; `build/coverage/summary.txt`), counted as `doc/verification.rst` (Code coverage) says:
 
 | figure | measured | target |
 |---|---|---|
-| RTL line points | 97.8 % (1,658 of 1,695) | 90 % |
-| RTL branch points (decision arms) | 97.1 % (3,156 of 3,249) | 90 % |
-| SVA cover properties (checkers and the formal blocks' random runs) | 68 of 71 hit | all |
+| RTL line points | 97.8 % (1,664 of 1,701) | 90 % |
+| RTL branch points (decision arms) | 97.1 % (3,162 of 3,255) | 90 % |
+| SVA cover properties (checkers and the formal blocks' random runs) | 72 of 75 hit | all |
 | model cover points (receive and writer verdicts, classes seen per channel) | 35 of 39 hit | all |
 
-Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (309 points, assertion-only)
+Excluded (`dv/coverage_waivers.txt`): the bound checkers' code (326 points, assertion-only)
 and constant functions in four files, run only at elaboration (12 points). Missed, all
 listed in `doc/known_issues.rst`: `km_rc_shaper_chk.c_drop`, `km_rc_shaper_chk.c_no_credit`,
 `km_host_tbus_fv.c_late_ack_past_limit` (reached by the formal cover task only),
@@ -257,13 +257,12 @@ CI target), which adds to the 2-core time (known issues); the whole `make COVERA
 took 1 h 57 min with `JOBS=3` on the loaded machine.
 
 `.ci/run` (`make COVERAGE=1 lint test coverage formal elab`, then `make COVERAGE=0 mutants`)
-on a clean clone of commit 3db2ce4 with an empty HOME, on the 8-core machine without pinning (a
-layout and a synthesis ran beside it for its first hour): passed in 4,455 s. lint clean; make
-test 208 passed, 0 failed, one listed known failure (tb_pause_rate_100m); coverage as above;
-formal 13 of 13 tasks; elab clean on both configurations; mutants 29 killed, 2 equivalent,
-none waived or surviving (1,060 s). Later commits change documents, the README and `syn/`
-only. The 2-core time under `taskset -c 0,1` was not measured on this commit; the last such
-measurement was projected at about 145 min (known issues).
+on a clean clone of commit 9bf4a6a with an empty HOME, under `taskset -c 2-7` (six cores; the
+2-core run below took the other two): passed in 4,765 s. lint clean; make test 218 passed, 0
+failed, no known failure; coverage as above; formal 13 of 13 tasks; elab clean on both
+configurations; mutants 29 killed, 2 equivalent, none waived or surviving (909 s). It used
+21,356 CPU s, so on two cores it takes at least 178 min, over the 90 minutes allowed and over
+CI's 120 (known issues). Later commits change documents and the README only.
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
 `make lint` 73 s (commit b8c2a08).
 The synthesis figures above are of one `make synth` and one `make synth CFG=bench` run each on
