@@ -57,8 +57,13 @@ Not built or not run
   Measured once with 4 jobs on cores 2-7 of the loaded machine (two synthesis runs and the
   2-core CI beside it), from an empty cache: 27 min 49 s; 28 killed, 2 equivalent, 1 waived,
   0 survived.
-* CI time on 2 cores: not met after two attempts, and not measured again on commit 3db2ce4 (its
-  CI run took 4,455 s unpinned on 8 cores, beside a layout and a synthesis). Second measurement: ``.ci/run`` under
+* CI time on 2 cores: not met after two attempts. On commit 9bf4a6a ``.ci/run`` took 4,765 s
+  on six cores (``taskset -c 2-7``) and 21,356 CPU s, so at least 178 min on two; the same
+  commit under ``taskset -c 0,1`` beside it, from an empty HOME: lint, make test (218 passed) and coverage took 145 min; formal, elab and
+  the mutants were still to run when the work stopped (formal took 520 s alone on two cores
+  before, the mutants 909 s on six). The tests added
+  since the measurement below (PAUSE rate pairs, the preemption window, the line across rate
+  changes) add to it. Second measurement: ``.ci/run`` under
   ``taskset -c 0,1`` on a clean clone of commit 8fa3e75 with an empty HOME, the other six cores
   running layouts, a gate-level build and test runs (load 11-20): lint 73 s, the bench and
   flight coverage builds 634 and 847 s side by side, and after 98 min 114 of the 196

@@ -262,7 +262,9 @@ on a clean clone of commit 9bf4a6a with an empty HOME, under `taskset -c 2-7` (s
 failed, no known failure; coverage as above; formal 13 of 13 tasks; elab clean on both
 configurations; mutants 29 killed, 2 equivalent, none waived or surviving (909 s). It used
 21,356 CPU s, so on two cores it takes at least 178 min, over the 90 minutes allowed and over
-CI's 120 (known issues). Later commits change documents and the README only.
+CI's 120 (known issues); the same commit under `taskset -c 0,1` beside it took 145 min to the
+end of coverage, with formal, elab and the mutants still to run when the work stopped. Later
+commits change documents and the README only.
 `make formal` alone under `taskset -c 0,1`: 520 s, 13 of 13 tasks passed; `make elab` 60 s;
 `make lint` 73 s (commit b8c2a08).
 The synthesis figures above are of one `make synth` and one `make synth CFG=bench` run each on
