@@ -271,15 +271,13 @@ Weaknesses
   queue (no frame waits in another queue during a trial), 100 Mbit/s, the flight configuration.
   The hold rests on the buffer hiding the queue from the cycle after the done, across two units;
   a tracked aborted frame whose done never came would hold that channel's lower frames.
-* RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" gives 586 ns for
-  VL 63 in the bench, where 605 ns was measured; likely cause, not traced: km_rc_shaper reads a
-  VL again when no output credit is left, so a pass runs past 2 NUM_VL cycles. Flight's
-  measured 8,172 ns for VL 1023 is within its 8,266 ns. The testbench's priority check
-  (``dv/tb/km_tb_txchk.c``) uses the v = 0 figure for every VL, so a late decision of a high VL
-  within the row would fail it, and one past the row is caught.
-* PHY unit, TRANSITION: the shortest gap behind an old-rate frame for which a new-rate frame is
-  kept is given for XGMII behind MII only (kept from 200 ns, dropped at 0 to 128 ns); the other
-  rate pairs were not measured.
+* RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" counts a shaper pass
+  of 2 NUM_VL cycles and the distributor taking a release every two cycles. Once the shaper's
+  four-slot output FIFO is full (a pass releasing VLs back to back), the sweep reads a VL again
+  until a credit returns, so each TT or BE descriptor the distributor takes meanwhile costs it
+  two cycles, and a TT push waiting on a settle lock up to about 12; the row does not count
+  them. From reading km_rc_shaper, km_rcs_out and km_buf_dist; no test fills that FIFO
+  (``c_no_credit``) and none measures the decision.
 * Receive unit, Checks and counters: the table lists the MAC error flag after ``unknown_vl``,
   ``addr_drop`` and the beat FIFO's ``no_buffer``, while the paragraph below it has a MAC error
   count only its MAC counter, as km_ing_check does; the table's order was not changed.
@@ -412,9 +410,10 @@ Weaknesses
   uncounted. ``sfd_drop`` counts only while the adapter is open (the toggle crosses two core
   cycles after the drop).
 * ``km_phy_if``: during TRANSITION a start word of the second receive adapter waits only while
-  its FIFO fill stays under 4 words (10-20 cycles) behind the other adapter's frame, then that
-  frame is dropped; on simultaneous starts the lower adapter wins; the XGMII receive FIFO
-  read enable depends on its output word through the mux, a path not timed.
+  its FIFO fill stays under 4 entries (about 10, 15 and 160 cycles at XGMII, GMII, MII) behind
+  the other adapter's frame, then that frame is dropped; on simultaneous starts the lower
+  adapter wins; the XGMII receive FIFO read enable depends on its output word through the mux,
+  a path not timed.
 * ``km_phy_if``: after reset each transmit adapter needs about 100 ns (MII) for its flush
   handshake before it passes words.
 * ``km_ingress``: a window closes on the first TT frame whose SFD time hits it, whatever the

@@ -123,8 +123,13 @@ A start word of the other open adapter meanwhile waits at the head of its FIFO (
 its gearbox output (GMII/MII); if it would wait past ``RX_WAIT_FILL_MAX`` it is dropped. Words
 outside a taken frame (idles, frames of closed adapters) are dropped; every FIFO keeps draining.
 During TRANSITION a new-rate frame is kept if it starts at the pins far enough behind the end of
-an old-rate frame; a closer one counts ``adapter_drop``. Measured for XGMII behind MII: kept
-from 200 ns on, dropped at 0 to 128 ns; the other rate pairs were not measured.
+an old-rate frame; a closer one counts ``adapter_drop``. From the PHY edge sampling the old
+frame's end (rx_dv low; XGMII: its /T/ word) to the edge sampling the new frame's first symbol
+(XGMII: its /S/ word), XGMII behind MII is kept from 61 ns and dropped under 54 ns; every other
+rate pair is kept at any gap of 0 ns or more. By the cycle counts: the mux is free 8 ns after the
+first core edge past an old MII frame's END write (80 ns after its edge), a waiting XGMII start
+word is dropped 4 ns after the first core edge past its fourth word's write (25.6 ns after the
+/S/ word's edge), and either synchronizer may take a cycle more. No test measures these gaps.
 
 SFD pulses of open adapters go out as they come (two in one cycle: one a cycle later, 2 ns on
 the stamp). Per adapter the mux counts pulses minus start words; an adapter opens or closes
