@@ -271,13 +271,9 @@ Weaknesses
   queue (no frame waits in another queue during a trial), 100 Mbit/s, the flight configuration.
   The hold rests on the buffer hiding the queue from the cycle after the done, across two units;
   a tracked aborted frame whose done never came would hold that channel's lower frames.
-* RC priority reaction: the MAC unit's row "78 ns + (2 NUM_VL + 2v) cycles" counts a shaper pass
-  of 2 NUM_VL cycles and the distributor taking a release every two cycles. Once the shaper's
-  four-slot output FIFO is full (a pass releasing VLs back to back), the sweep reads a VL again
-  until a credit returns, so each TT or BE descriptor the distributor takes meanwhile costs it
-  two cycles, and a TT push waiting on a settle lock up to about 12; the row does not count
-  them. From reading km_rc_shaper, km_rcs_out and km_buf_dist; no test fills that FIFO
-  (``c_no_credit``) and none measures the decision.
+* RC priority reaction: while the distributor's other work keeps three of the shaper's four
+  output credits in use, a new frame waits to enter the shaper behind the releases of every
+  level the shaper holds, a level-0 frame too (E in the MAC unit's priority rows).
 * Receive unit, Checks and counters: the table lists the MAC error flag after ``unknown_vl``,
   ``addr_drop`` and the beat FIFO's ``no_buffer``, while the paragraph below it has a MAC error
   count only its MAC counter, as km_ing_check does; the table's order was not changed.

@@ -336,7 +336,8 @@ testbench also writes REF_LIMIT (``reg ref_limit_*``) and counts ``abort`` per c
   than the slack the pipeline allows (``units/mac.rst``, PAUSE and priority reaction: writer and
   enqueue, one sweep, shaper stages and FIFO, settle, then the frame in progress behind the tail
   of the one before it): 1,038 ns at 1G in the bench, was 3,000 ns. The documented bound adds
-  the VL's slot in the pass, 4v ns for VL index v (up to 1,290 ns); the check leaves it out.
+  the VL's slot in the pass, 4v ns for VL index v (up to 1,290 ns), and the shaper's credit
+  waits, 2 (W + E) ns; the check leaves both out.
 * Ties [T10]: per channel and level, frames leave in (pass, VL index) order, the pass being the
   first sweep start at or after the eligibility, for some phase of the 256 ns bench pass;
   eligibilities within 8 ns of a pass start are not judged. The run must show ties where the

@@ -140,15 +140,51 @@ decision to /S/, idle line                         77 / 131 /        read 48 ns,
 **last BE start after the PAUSE end**              151 / 737 /       sum of the first three
                                                    7,177 ns          (the larger decision term)
 RC eligibility to the last decision passing it     78 ns +           writer and enqueue 20
-over                                               (2 NUM_VL + 2v)   cycles, one sweep, the
-                                                   cycles for VL     VL's slot 2v, sweep
-                                                   index v           stages 4, output FIFO 8,
-                                                                     settle 6, decision 1
+over                                               (2 NUM_VL + 2v    cycles, one sweep, the
+                                                   + W + E) cycles   VL's slot 2v, sweep
+                                                   for VL index v    stages 4, output FIFO 8,
+                                                                     settle 6, decision 1;
+                                                                     credit waits W, E (below)
 **lower frame start after a higher eligibility**   \+ decision to    448 / 1,038 / 7,374 ns
-                                                   /S/               + 4v ns bench (sweep
-                                                                     256 ns), at most 700 /
-                                                                     1,290 / 7,626 ns
+                                                   /S/               + (4v + 2W + 2E) ns bench
+                                                                     (sweep 256 ns), at most
+                                                                     700 / 1,290 / 7,626 ns
+                                                                     + 2 (W + E) ns
 =================================================  ================  =========================
+
+Credit waits. The shaper's sweep steps past a VL only with an output credit, and a credit
+returns when the distributor takes a release (``units/sched.rst``, km_rc_shaper). W is what
+delays that from the RC frame's eop at the host port to the decision: 2 cycles, plus per event
+in that time (a frame written in it, or still in its writer then, one per writer):
+
+======================================================  ======  ===============================
+per                                                     cycles  what it holds
+======================================================  ======  ===============================
+TT or BE frame (host or diagnostic)                     2       distributor: grant, push
+TT push that a settle lock holds (around a commit)      +20     SETTLE_MAX, rounded to the slot
+RC frame into the shaper: host, diagnostic, or a TT     2       the enqueue's credit, 2 cycles
+frame a commit moves to RC (the frame's own included)
+RC frame the shaper drops (VL queue at ``rc_depth``)    +24     distributor: free and count,
+                                                                the free's turn at the release
+                                                                pipeline (bench +20)
+frame a channel starts from its RC or BE queues,        2       push wait: the channel's list
+requeues, or flushes (channel off)                              slot
+TT dispatch entry, settle or flush ring operation of a  2       TT push wait: the channel's
+channel                                                         ring slot
+======================================================  ======  ===============================
+
+A push that a channel refuses (class full, channel off) while its last refusal waits for its
+release, and a TT push behind the ring's releases (a refused TT push, entries a settle removes,
+a flush), wait for those releases: up to 88 cycles each (bench 72; four release sources per
+channel, each taking its turn among 11 requesters at the release pipeline, bench 9, 2 cycles a
+turn). There these and a drop's free also wait for settle adds (2 cycles each) and TX
+descriptor reads, which go first, and for RX link writes while the splice queue is full.
+
+E. A frame enters the shaper only with two credits free. While W's causes keep three of the four
+in use and the sweep releases back to back, it waits: at most 2 cycles per RC frame the shaper
+holds when it arrives (Q), E <= 2Q + W, and 0 with two credits free. The row counts E whole,
+though the frame loses a pass only when the wait runs past the next pass start. No test fills
+the output FIFO (``c_no_credit`` is missed) or measures W or E.
 
 Decision gate. The scheduler decides a lower-class frame only while ``txm_sch_ahead_ok_o`` is
 set and no held frame is still in the PHY hold (``units/sched.rst``, decision). The flag
@@ -192,7 +228,7 @@ PHY FIFO's 64 bytes whenever the MAC is backpressured. Without backpressure, bac
 frames (84 line bytes, 67.2 ns, at any length up to 64 bytes) keep the line full while decision
 to sop stays under about 49 ns; the bench measured 22 to 36 ns (one channel loaded).
 
-The testbench holds BE starts and priority to these figures, priority with v taken as 0
+The testbench holds BE starts and priority to these figures, priority with v, W and E taken as 0
 (``dv/tb/km_tb_txchk.c``): tb_tx_pause and tb_tx_pause_station check BE starts against the
 PAUSE figures, tb_rc_prio priority. tb_pause_sweep_10g, _1g and _100m (seeds 103, 101, 102)
 measure the last BE start after a swept PAUSE: 108.4 / 564.1 / 5,028.3 ns against 151 / 737 /
