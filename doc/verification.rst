@@ -785,9 +785,9 @@ tb_rx_port_drops     bench 1G    wrong SFD and rx_er in the preamble on GMII   n
                                  TRANSITION
 tb_tx_pause_station  bench 1G    PAUSE of 64, 200 and 1000 bytes to the        delivered
                      + 10G       station address holds BE on its channel       as BE
-tb_stats_clear       bench 10G   line-rate minimum frames both ways, READ_     clear
-                                 CLEAR reads of every VL and port counter,     returns 0
-                                 two in flight
+tb_stats_clear       bench 10G   line-rate minimum frames both ways,           clear
+                                 READ_CLEAR reads of every VL and port         returns 0
+                                 counter, two in flight
 tb_diag_irq          bench 1G    diagnostic frame every 5 integration cycles   DIAG_SENT
                      + 100M      on both channels (content, period, counters;  before the
                                  tshark decode); DIAG_SENT and one commit      frame left

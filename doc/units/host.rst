@@ -14,30 +14,30 @@ commit, interrupts and the Avalon-ST stages. The register map is ``regs.rst``.
                                 │   km_host_commit ─────────────┘ ─► host_all_bank, lock, irq
                                 │   Avalon-ST tx/rx: km_host_skid ×6
 
-==============  ===============================================================================
-sub-module      role
-==============  ===============================================================================
-km_host_wb      WB B4 pipelined slave; two ``km_async_fifo`` (8 deep) for requests
-                {we, adr, dat, sel} and responses {err, dat}; STALL = request FIFO full, or
-                the Wishbone reset held (and its first cycle out);
-                registered ACK/ERR/DAT; ``irq_o`` through ``km_sync_2ff``
-km_host_ctl     request stage: window decode and range checks, one table-bus request at a time,
-                none before the buffer's VL-table clear after reset is done (no owner answers
-                late into a later request), response register; ERR without a bus cycle for
-                anything refused locally; a shadow VL write waits while ``vlt_old_busy`` is high
-                (below)
-km_host_regs    every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
-km_host_tbus    table-bus master: ``vld`` pulse of the one-hot tag, ack equal to that tag or
-                timeout after TBUS_TIMEOUT (16) cycles; the tag rotates after each timeout, so
-                a late answer (the old tag) is ignored
-km_host_irq     status set on source rising edges, W1C, enable, registered level
-km_host_skid    registered two-entry skid stage, full throughput, readyLatency 0
-km_host_commit  bank commit: lock, image walk and CRC, checks, steps, status and interrupts
-km_host_commit_ commit sequencer: reach tracker, arming and moves, point of no return, swap,
-seq             TRANSITION, release of the retired bank, active bank
-km_host_imgchk  image checks on the word stream: dispatch order and range, acceptance order,
-                window-register occupancy
-==============  ===============================================================================
+==================  ===============================================================================
+sub-module          role
+==================  ===============================================================================
+km_host_wb          WB B4 pipelined slave; two ``km_async_fifo`` (8 deep) for requests
+                    {we, adr, dat, sel} and responses {err, dat}; STALL = request FIFO full, or
+                    the Wishbone reset held (and its first cycle out);
+                    registered ACK/ERR/DAT; ``irq_o`` through ``km_sync_2ff``
+km_host_ctl         request stage: window decode and range checks, one table-bus request at a time,
+                    none before the buffer's VL-table clear after reset is done (no owner answers
+                    late into a later request), response register; ERR without a bus cycle for
+                    anything refused locally; a shadow VL write waits while ``vlt_old_busy`` is high
+                    (below)
+km_host_regs        every ``km_regs_t`` field, RO status, port-rate banks, BANK, TIME_HI latch
+km_host_tbus        table-bus master: ``vld`` pulse of the one-hot tag, ack equal to that tag or
+                    timeout after TBUS_TIMEOUT (16) cycles; the tag rotates after each timeout, so
+                    a late answer (the old tag) is ignored
+km_host_irq         status set on source rising edges, W1C, enable, registered level
+km_host_skid        registered two-entry skid stage, full throughput, readyLatency 0
+km_host_commit      bank commit: lock, image walk and CRC, checks, steps, status and interrupts
+km_host_commit_seq  commit sequencer: reach tracker, arming and moves, point of no return, swap,
+                    TRANSITION, release of the retired bank, active bank
+km_host_imgchk      image checks on the word stream: dispatch order and range, acceptance order,
+                    window-register occupancy
+==================  ===============================================================================
 
 Requests and responses
 ----------------------
